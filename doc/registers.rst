@@ -1,0 +1,204 @@
+Meander-HDLC registers and host-memory formats
+==============================================
+
+All registers are 32 bits, little-endian, at byte addresses on the Wishbone
+slave (``wbs_adr_i[19:0]``). Access types: RW read/write, RO read-only (write
+gives ERR), WO write-only (reads return 0), W1C write 1 to clear. Reserved bits
+read 0 and must be written 0. Every access must have ``SEL`` = 4'hF; any other
+``SEL``, an unmapped address or a write to an RO register is answered with ERR.
+``sw/include/mdh_regs.h`` carries the same names and positions.
+
+C = ``NumChannels``, H = ``NumHighways``, S = ``NumSlots``.
+
+Address map
+-----------
+
+===================  ===========================  =============================
+Range                Window                       Entry
+===================  ===========================  =============================
+0x00000 - 0x000FF    global registers             below
+0x10000 - 0x11FFF    receive map, shadow (RW)     ``0x10000 + 4*(h*S + s)``
+0x12000 - 0x13FFF    receive map, active (RO)     ``0x12000 + 4*(h*S + s)``
+0x14000 - 0x15FFF    transmit map, shadow (RW)    ``0x14000 + 4*(h*S + s)``
+0x16000 - 0x17FFF    transmit map, active (RO)    ``0x16000 + 4*(h*S + s)``
+0x40000 - 0x47FFF    channel configuration (RW)   ``0x40000 + 32*c``, 8 words
+0x50000 - 0x53FFF    channel DMA status (RO)      ``0x50000 + 16*c``, 4 words
+===================  ===========================  =============================
+
+Addresses beyond the configuration's H, S or C inside a window answer ERR.
+
+Global registers
+----------------
+
+=======  ================  ====  =====================================================
+Offset   Name              Type  Fields
+=======  ================  ====  =====================================================
+0x000    ``ID``            RO    [31:0] 0x4D444843 ("MDHC")
+0x004    ``VERSION``       RO    [31:16] major, [15:0] minor
+0x008    ``CAPS``          RO    [7:0] H, [15:8] S/4, [31:16] C
+0x00C    ``CTRL``          RW    [0] ``ENABLE``: 0 drops all receive input and sends
+                                 all ones on every transmit slot (reset 0)
+0x010    ``STATUS``        RO    [0] ``INIT_BUSY`` reset sweep running,
+                                 [1] ``CMD_FULL`` command FIFO full
+0x014    ``CMD``           WO    [2:0] ``OP`` (1 start, 2 stop, 3 abort, 4 reset,
+                                 5 kick), [8] ``DIR`` (0 receive, 1 transmit),
+                                 [25:16] ``CHAN``
+0x018    ``MAP_SWAP``      WO    [15:0] receive highways, [31:16] transmit highways:
+                                 1 requests a swap at that highway's next frame
+0x01C    ``MAP_BUSY``      RO    [15:0] receive, [31:16] transmit: swap pending or
+                                 shadow copy running
+0x020    ``HWY_STATUS``    RO    [15:0] ``ALIGNED``, [31:16] ``CLK_OK``
+0x024    ``HWY_ERR``       W1C   [15:0] ``FP_ERR`` a frame pulse was missing or
+                                 misplaced, [31:16] ``TXF_UFL`` transmit FIFO
+                                 underflow (internal fault)
+0x028    ``MAP_WR_ERR``    RO    [15:0] shadow writes refused while busy (saturating,
+                                 cleared by reset)
+0x030    ``EQ_BASE``       RW    [31:2] event queue address (4-byte aligned)
+0x034    ``EQ_SIZE``       RW    [3:0] log2 of entries, 4..15
+0x038    ``EQ_PROD``       RO    [15:0] producer count (free running)
+0x03C    ``EQ_CONS``       RW    [15:0] consumer count, written by software
+0x040    ``EQ_LOST``       RO    [15:0] events not written because the queue was full
+                                 (saturating); cleared when the OVERFLOW event
+                                 carrying it is written
+0x044    ``IRQ_STATUS``    W1C   [0] ``EV`` coalesced events, [1] ``OVERFLOW``,
+                                 [2] ``BUS_ERR``, [3] ``LOA``
+0x048    ``IRQ_ENABLE``    RW    same bits as ``IRQ_STATUS`` (reset 0)
+0x04C    ``COAL_COUNT``    RW    [15:0] events per interrupt (0 acts as 1)
+0x050    ``COAL_TIME``     RW    [15:0] microseconds from the first unacknowledged
+                                 event to the interrupt (0 = count only)
+=======  ================  ====  =====================================================
+
+Event queue indices: an entry is written at ``EQ_BASE + 4*(EQ_PROD mod 2^EQ_SIZE)``;
+the queue is full when ``EQ_PROD - EQ_CONS == 2^EQ_SIZE`` (16-bit arithmetic).
+Change ``EQ_BASE``/``EQ_SIZE`` only while ``CTRL.ENABLE`` = 0 and
+``EQ_PROD == EQ_CONS``.
+
+Map entry
+---------
+
+=======  ==========  =======================================================
+Bits     Field       Meaning
+=======  ==========  =======================================================
+[9:0]    ``CHAN``    channel (upper bits beyond log2 C must be 0)
+[23:16]  ``MASK``    bit i = use line bit i of the slot (bit 0 first on the
+                     line); 0xFF Nx64, 0x7F Nx56
+[31]     ``EN``      1 = slot carries ``CHAN``; 0 = unused (receive ignores
+                     it, transmit sends 0xFF)
+=======  ==========  =======================================================
+
+A write to a shadow entry whose highway has ``MAP_BUSY`` set for that direction
+gets ERR and counts in ``MAP_WR_ERR``. ``EN`` = 1 with ``MASK`` = 0 behaves as
+``EN`` = 0.
+
+Channel configuration (``0x40000 + 32*c``)
+------------------------------------------
+
+=======  ===============  ==============================================================
+Offset   Name             Fields
+=======  ===============  ==============================================================
++0x00    ``RX_CFG``       [0] ``FCS32``, [1] ``FRAME_EV`` post FRAME_DONE per frame,
+                          [29:16] ``MAX_LEN`` octets including FCS (0 = 16,383)
++0x04    ``RX_POOL``      [9:0] ``BASE`` unit, [20:10] ``UNITS`` 1..1,024,
+                          [26:22] ``THRESH`` words 1..16 (0 = min(16, 2*UNITS))
++0x08    ``RX_RING``      [31:3] ring address (8-byte aligned)
++0x0C    ``RX_RING_SZ``   [3:0] log2 of descriptors, 1..12
++0x10    ``TX_CFG``       [0] ``FCS32``, [1] ``FRAME_EV``, [2] ``IDLE_ONES`` (0 flags,
+                          1 all ones), [7:4] ``MIN_FLAGS`` 1..15 (0 acts as 1)
++0x14    ``TX_POOL``      as ``RX_POOL``
++0x18    ``TX_RING``      as ``RX_RING``
++0x1C    ``TX_RING_SZ``   as ``RX_RING_SZ``
+=======  ===============  ==============================================================
+
+Write a direction's configuration only while that direction is stopped, then
+issue reset and start. The hardware does not check that pool regions are
+disjoint; overlapping regions corrupt both channels.
+
+Channel DMA status (``0x50000 + 16*c``, RO)
+-------------------------------------------
+
+=======  ===============  ===============================================================
+Offset   Name             Fields
+=======  ===============  ===============================================================
++0x0     ``RX_DSTAT``     [11:0] ``HEAD`` next descriptor index, [16] ``PARKED``,
+                          [17] ``BUS_ERR``, [18] ``RUN``
++0x4     ``TX_DSTAT``     as ``RX_DSTAT``
+=======  ===============  ===============================================================
+
+Receive descriptor (8 bytes, ring of 2^``RX_RING_SZ``)
+------------------------------------------------------
+
+=======  =======  ==========  ===============================================================
+Word     Bits     Field       Meaning
+=======  =======  ==========  ===============================================================
+0        [31:2]   ``ADDR``    buffer address (4-byte aligned); [1:0] ignored
+1        [13:0]   ``SIZE``    host: buffer size in bytes, a multiple of 4 ([1:0] ignored);
+                              data are written as whole words, the pad bytes of the
+                              last word are zero
+1        [31]     ``OWN``     host sets 1 to give the buffer; hardware writes 0
+=======  =======  ==========  ===============================================================
+
+Word 1 after the hardware writes it (status word; also the pool's status word):
+
+=======  ==============  ========================================================
+Bits     Field           Meaning
+=======  ==============  ========================================================
+[13:0]   ``LENGTH``      octets written to the buffer, FCS included
+[16]     ``FCS_ERR``     FCS check failed
+[17]     ``ABORT``       seven ones, or an abort command, ended the frame
+[18]     ``NON_OCTET``   bits between flags not a multiple of 8
+[19]     ``LEN_VIOL``    shorter than FCS + 1 octets, or longer than ``MAX_LEN``
+                         or ``SIZE`` (data beyond were dropped)
+[20]     ``OVERRUN``     the pool region filled; data beyond were dropped
+[30]     ``ERR``         OR of bits [20:16]
+[31]     ``OWN``         0
+=======  ==============  ========================================================
+
+Transmit descriptor (8 bytes)
+-----------------------------
+
+=======  =======  ==========  ===============================================================
+Word     Bits     Field       Meaning
+=======  =======  ==========  ===============================================================
+0        [31:2]   ``ADDR``    frame address (4-byte aligned)
+1        [13:0]   ``LENGTH``  frame octets without FCS, 1..16,383
+1        [31]     ``OWN``     host sets 1; hardware writes 0 when every octet has been
+                              read into the pool (the frame may still be on its way to
+                              the line)
+=======  =======  ==========  ===============================================================
+
+Event entry (4 bytes)
+---------------------
+
+=======  ==========  =============================================================
+Bits     Field       Meaning
+=======  ==========  =============================================================
+[15:0]   ``INFO``    per type, below
+[25:16]  ``CHAN``    channel, or highway for highway events
+[26]     ``DIR``     0 receive, 1 transmit
+[30:27]  ``TYPE``    below
+[31]     ``PHASE``   NOT bit ``EQ_SIZE`` of the producer count: 1 on the first pass
+                     through the queue, 0 on the second, and so on
+=======  ==========  =============================================================
+
+=====  ================  ==================================================================
+Type   Name              ``INFO``
+=====  ================  ==================================================================
+1      ``FRAME_DONE``    [11:0] ring index of the descriptor written, [15] receive error
+                         summary (status ``ERR``)
+2      ``RING_EMPTY``    0: the head descriptor was not owned; the channel waits for kick
+3      ``UNDERRUN``      0 (transmit): a frame was aborted on the line
+4      ``LOST``          0 (receive): a frame found no pool space for its status
+5      ``BUS_ERR``       [1:0] 0 data, 1 descriptor read, 2 status or write-back
+6      ``CMD_DONE``      [2:0] ``OP``
+7      ``MAP_SWAPPED``   0; ``CHAN`` = highway, ``DIR`` = map direction
+8      ``LOA``           [0] 1 loss of alignment declared, 0 alignment recovered
+9      ``CLK_LOSS``      [0] 1 no words for 12.8 us, 0 words again
+10     ``TXF_UFL``       0; transmit FIFO underflow on highway ``CHAN``
+11     ``OVERFLOW``      number of events not written (saturating at 65,535)
+=====  ================  ==================================================================
+
+Pool words (internal, for reference)
+------------------------------------
+
+Receive status word (tag 1): the receive descriptor status word layout with
+``OWN`` = 0. Transmit header word (tag 1): [13:0] frame length, [31:14] 0.
