@@ -162,7 +162,8 @@ rst_ni -> core, -> each hw[h]     ``mdh_rst_sync``     async assert, sync releas
 rx word hw[h] -> core             ``mdh_afifo``        depth 4, Gray pointers
 tx request hw[h] -> core          ``mdh_afifo``        depth 4
 tx byte core -> hw[h]             ``mdh_afifo``        depth 4
-aligned/LOA status hw[h] -> core  ``mdh_sync_2ff``     level, also carried in rx words
+aligned status hw[h] -> core      ``mdh_sync_2ff``     level, also carried in rx words
+force-hunt core -> hw[h]          ``mdh_sync_2ff``     level, set while CLK_LOSS
 ================================  ===================  ===============================
 
 The FIFO pointers are the only multi-bit crossings; each is Gray coded and goes
@@ -170,12 +171,14 @@ through ``mdh_sync_2ff``. Constraint: ``set_max_delay`` of one core period on
 the Gray pointer paths, ``set_false_path`` into the first synchroniser flop is
 not used (the max-delay bounds skew).
 
-Reset sweep: after reset the core clears, one address per cycle, the receive
-and transmit map RAMs (every entry disabled), the context RAMs (hunt / idle),
-the DMA state RAMs (parked) and the configuration RAMs (disabled). It takes
-``2*NumHighways*NumSlots`` = 4,096 cycles (51 us) in line-card. Until it ends
-the engines drop input, the slave answers ``STATUS.INIT_BUSY`` = 1 and stalls
-accesses to RAM-backed windows.
+Reset sweep: after reset the core clears, one address per cycle and all RAMs
+in parallel, the receive and transmit map RAMs (every entry disabled), the
+context RAMs (STOPPED), the pointer mirrors (0), the DMA state RAMs (no
+descriptor) and the configuration RAMs (``UNITS`` = 0, which means no region).
+It takes ``2*NumHighways*NumSlots`` = 4,096 cycles (51 us) in line-card. Until
+it ends the engines drop input, ``STATUS.INIT_BUSY`` = 1 and the slave stalls
+accesses to RAM-backed windows. Every channel leaves reset STOPPED in both
+directions, so software configures it before its first start.
 
 Highway interface (``mdh_hwy``)
 -------------------------------
@@ -191,24 +194,27 @@ timeslot byte inside the block is the first bit on the line (the telecom
 "bit 1"). Mask bit i selects line bit i, so Nx56 (the first seven bits, bit 8 is
 robbed) is mask ``0x7F``.
 
-Frame-pulse check. A bit counter 0..8*NumSlots-1 flywheels.
+Frame-pulse check. A bit counter 0..8*NumSlots-1 flywheels. A frame (count 0
+to the next count 0) is *bad* if it had no pulse at count 0 or any pulse
+elsewhere; one flag per frame, judged at count 0, so a slip of one bit is one
+bad frame, not two.
 
-==========  =========================================  ======================
-State       Event                                      Next
-==========  =========================================  ======================
-HUNT        pulse                                      CONFIRM (counter := 0)
-CONFIRM     pulse at count 0                           ALIGNED (report ALIGN)
-CONFIRM     pulse elsewhere, or none at count 0        CONFIRM, counter := 0 on pulse
-ALIGNED     pulse at count 0                           ALIGNED, errors := 0
-ALIGNED     pulse elsewhere or none at count 0         errors += 1 (ignore pulse)
-ALIGNED     errors reaches 3                           HUNT (report LOA)
-==========  =========================================  ======================
+==========  ==========================================  ===========================
+State       At count 0 (end of a frame), or on a pulse  Next
+==========  ==========================================  ===========================
+HUNT        pulse                                       CONFIRM, counter := 0
+CONFIRM     frame good                                  ALIGNED (ALIGN event)
+CONFIRM     pulse elsewhere                             CONFIRM, counter := 0
+ALIGNED     frame good                                  ALIGNED, bad := 0
+ALIGNED     frame bad (misplaced pulses are ignored)    bad += 1
+ALIGNED     bad reaches 3                               HUNT (LOA event)
+any         force-hunt from the core                    HUNT
+==========  ==========================================  ===========================
 
-A misplaced pulse is ignored while ALIGNED (flywheel), so a single early, late
-or missing pulse costs nothing; three bad frames in a row declare loss of
-alignment (as line framers do for frame alignment signals). Status and events
-cross to the core in the receive words (field ``aligned``) and through a
-synchronised level.
+A single early, late or missing pulse costs nothing (flywheel); three bad
+frames in a row declare loss of alignment, as line framers do for frame
+alignment signals. The state crosses to the core in the receive words (field
+``aligned``) and through a synchronised level.
 
 Receive. The shifter assembles each timeslot byte (line bit 0 in bit 0) and
 packs four timeslots into one word ``{group, frame_start, aligned, byte[4]}``
@@ -219,18 +225,27 @@ on adjacent timeslots meets itself on consecutive cycles and the receive
 pipeline forwards at every distance. While not ALIGNED the shifter keeps the
 flywheel running and substitutes 0xFF for every byte: each channel on the
 highway then sees seven ones, aborts its frame in flight (reported with ABORT)
-and hunts. If the bit clock stops, nothing arrives; the core's per-highway
-watchdog (no word for 1,024 core cycles = 12.8 us, more than three word times)
-raises CLK_LOSS once and clears when words return.
+and hunts; words keep flowing, so receive swaps still happen. If the bit clock
+stops, nothing arrives; the core's per-highway watchdog (no word for
+``ClkLossCycles``: 2,048 cycles = 25.6 us in line-card, 8,192 = 102 us in
+minimal, more than four word times in each) raises CLK_LOSS once and drives
+force-hunt, so when the clock returns the highway starts in HUNT and its first
+words are 0xFF, which aborts the frames left open; the first word clears
+CLK_LOSS. Swaps pending on a highway without a clock wait for it.
 
-Transmit. At bit 0 of timeslot s (ALIGNED), the highway pushes a request
-``{slot = s+1 mod NumSlots, frame_start = (s+1 == 0)}`` into the request FIFO
-and, at bit 7 of slot s, pops the byte for slot s+1 from the byte FIFO into the
-output shifter. A missing byte is a transmit FIFO underflow: the slot is sent as
-0xFF and TXF_UNDERFLOW is reported (an internal timing fault; an assertion
-forbids it while ALIGNED). The highway counts requests minus bytes received;
-while HUNT it sends all ones, issues no requests and discards arriving bytes
-until that count is zero, so stale bytes never land in a new alignment.
+Transmit. At bit 0 of timeslot s the highway pushes a request ``{slot = s+1
+mod NumSlots, frame_start = (s+1 == 0)}`` into the request FIFO and, at the
+edge that launches bit 0 of slot s+1, loads the head of the byte FIFO into the
+output shifter (a mux at 8 MHz, no extra flop stage). Requests follow the flywheel whether or not the highway is ALIGNED, so
+the engine and transmit swaps keep running; while not ALIGNED the popped bytes
+are discarded and the line sends all ones. A missing byte is a transmit FIFO
+underflow: the slot is sent as 0xFF and TXF_UFL is reported (an internal timing
+fault; an assertion forbids it while ALIGNED). When the counter jumps (a new
+alignment in CONFIRM), the highway stops requesting and discards arriving bytes
+until requests minus bytes is zero (at most two bytes, 2 us), then resumes
+requests at the current slot + 1, so a byte fetched for the old phase never
+lands in a slot of the new one. ALIGNED is entered only with that count at
+zero.
 
 Transmit prefetch budget (line-card, worst case, all 16 highways request in the
 same cycle):
@@ -240,17 +255,22 @@ Step                                                        Time
 ==========================================================  =========
 request written at bit 0 of slot s                          0
 write pointer through 2 core flops + 1 edge uncertainty     37.5 ns
-T0 round-robin among 16 highways (one grant per cycle)      200 ns
+T0 round-robin among 16 highways (registered grant, +1)     212.5 ns
+T2 interlock behind an older request of the same channel    87.5 ns
 T0..T9 pipeline, 10 cycles                                  125 ns
 byte FIFO write pointer through 2 bit-clock flops + 1 edge  366 ns
-**sum**                                                     **729 ns**
-needed by bit 7 of slot s (7 bit periods)                   854 ns
-margin                                                      125 ns
+**sum**                                                     **829 ns**
+needed at the edge launching slot s+1 (8 bit periods)       976 ns
+margin                                                      147 ns
 ==========================================================  =========
 
 The core budget inside this is 36 cycles (450 ns); the transmit engine uses at
-most 26 (16 arbitration + 10 pipeline). Minimal runs at a quarter of the bit
-rate and has four times the margin.
+most 17 + 7 + 10 = 34. Command tokens enter T0 only in a cycle with no highway
+request pending, so they never add to it, and the interlock can only be taken
+behind a token (two requests of one channel are a timeslot apart), whose
+seven-cycle wait is counted above. Minimal runs at a quarter of the bit rate
+and has four times the margin. An assertion (no TXF underflow while ALIGNED)
+checks it in every test, including tests with all 16 highways in phase.
 
 Timeslot map (``mdh_tsmap``)
 ----------------------------
@@ -274,7 +294,8 @@ although the two directions see the pulse at different core times.
 Coherence. After the flip the new shadow holds the old map. A copy engine then
 copies the new active 128 entries into the shadow (read active, write shadow)
 using RAM cycles the engine does not use, and clears ``map_busy[h]`` when done
-(at most 128 reads + 128 writes, under 2 us). Then it posts MAP_SWAPPED(h,
+(128 reads + 128 writes on the single port: 3.2 us, about 4 us behind the
+engine's reads). Then it posts MAP_SWAPPED(h,
 dir). While ``swap_pending[h]`` or ``map_busy[h]`` is set, writes to that
 highway's shadow are answered with ERR and counted, so software never edits a
 copy that is about to change; it waits for the event (or polls ``MAP_BUSY``).
@@ -302,14 +323,16 @@ Receive engine (``mdh_rx_engine``)
 
 Job. One time-shared pipeline, one byte per cycle, for all channels.
 
-Input. R0 round-robins over the highways' receive FIFOs and over command
-tokens (from ``mdh_cmd_if``), pops a word and issues its four bytes on four
-consecutive cycles (``{hwy, slot, byte, frame_start}``). R0 issues only when
-the pool write queue has room for two writes for every byte in flight (below).
+Input. R0 round-robins over the highways' receive FIFOs, pops a word and issues
+its four bytes on four consecutive cycles (``{hwy, slot, byte, frame_start}``);
+command tokens ``{op, chan}`` take a cycle with no byte to issue. R0 issues
+only while the pool write queue has credit (below). Every enable that reaches a
+RAM comes from a flop.
 
-Stages. Every RAM output goes straight into a flop (the 1,024-deep SG13G2
-macros need 7.2 to 7.4 ns from clock to data at the slow corner, which leaves
-no room for logic in a 12.5 ns cycle).
+Stages. Every RAM output goes straight into a flop: at the slow corner the
+1,024-deep two-port macros need 7.7 ns and the 4,096-deep single-port ones
+9.2 ns from clock to data, with about 1 ns of setup on enables, which leaves no
+room for logic in a 12.5 ns cycle.
 
 =====  =================================  ===============================================  ====================
 Stage  Reads                              Computes                                         Writes
@@ -330,55 +353,74 @@ R6     Q5                                 write back                            
                                                                                            service request
 =====  =================================  ===============================================  ====================
 
-Context entry (per channel, 87 bits, three 32-bit RAM columns):
+Context entry (per channel, 88 bits, three 32-bit RAM columns). Each field
+belongs to one group, and each group to the stage that computes it:
 
-============  =====  ==================================================================
-Field         Bits   Meaning
-============  =====  ==================================================================
-``state``     2      HUNT, OPEN (flag seen), DISCARD (drop to next flag), STOPPED
-``ones``      3      run of ones so far, saturating at 7 (group K, owned by R4)
-``hold``      7      hold-back line: the last 7 unstuffed bits (group L, R4b)
-``hold_n``    3      bits in ``hold`` (group L)
-``octet``     7      partial octet (group P, owned by R5)
-``octet_n``   3      bits in ``octet``
-``crc``       32     running FCS register (16-bit mode uses [15:0])
-``len``       14     octets committed so far, saturating at 16,383
-``ovr``       1      frame lost pool space (overrun)
-``lv``        1      frame exceeded its limit (length violation)
-``stop_req``  1      stop command: finish this frame, then STOPPED
-``wp``        13     pool write pointer, words within the region
-============  =====  ==================================================================
+============  =====  =======  ==========================================================
+Field         Bits   Group    Meaning
+============  =====  =======  ==========================================================
+``ones``      3      K, R4    run of ones so far, saturating at 7
+``state``     2      L, R4b   STOPPED, HUNT (no flag yet), OPEN (a flag seen)
+``hold``      7      L        hold-back line: the last unstuffed bits, newest in bit 0
+``hold_n``    3      L        bits in ``hold``, 0..7
+``stop_req``  1      L        stop command: finish this frame, then STOPPED
+``octet``     7      P, R5    partial octet
+``octet_n``   3      P        bits in ``octet``
+``crc``       32     P        running FCS register (16-bit mode uses [15:0])
+``len``       14     P        octets committed so far, saturating at 16,383
+``ovr``       1      P        frame ran out of pool space (overrun)
+``lv``        1      P        frame exceeded ``MAX_LEN`` (length violation)
+``wp``        14     P        pool write pointer: word [13:2] and byte [1:0] in the region
+============  =====  =======  ==========================================================
 
 Bit processing. A transmitter stuffs a 0 after five ones, so six ones can only
 be a flag or an abort. R4 walks the ``n`` masked bits in line order with the
-ones run: a 0 after five ones is a stuffed zero and is dropped; a 0 after six
-ones completes a flag; a seventh one is an abort; every other bit is entered.
-Up to two stuffed zeros fall in one byte. R4b appends entered bits to the 7-bit
-hold-back and commits the bits pushed out of it; when a flag completes, the
-hold-back holds exactly its first seven bits (0111111) and is discarded, so the
-committed bits are precisely the frame plus FCS and at most 8 bits commit per
-byte. The CRC thus runs over 0 to 8 bits per cycle.
+ones run: a 0 when ``ones`` == 5 is a stuffed zero and is dropped; a 0 when
+``ones`` == 6 completes a flag; a 0 when ``ones`` == 7 (after an abort or idle)
+only ends the run; the one that makes ``ones`` reach 7 is an abort; every other
+bit is entered. Up to two stuffed zeros fall in one byte. R4b appends entered
+bits to the hold-back and commits the bits pushed out of its seven places. At a
+flag the hold-back holds the flag's first bits (``0111111``, or ``111111`` when
+the flag shares its zero with the previous one) and is discarded, so the
+committed bits are exactly the frame and its FCS, and at most 8 bits commit per
+byte. The CRC therefore runs over 0 to 8 bits per cycle.
 
 Cases inside one byte (all handled in R4/R4b):
 
 - a flag that started in earlier bytes completes (frame boundary across bytes
   and across timeslots of a superchannel);
 - flag completions at bit 0 and bit 7 of the same byte (shared zero:
-  ``0111111 0 111111 0``): the second frame is empty and silently dropped;
+  ``0111111 0 111111 0``): the frame between has no committed bit and is
+  dropped silently;
 - a byte that closes one frame and opens the next: commits before the flag go to
   the old frame, bits after it start the new hold-back (they cannot commit in
   the same byte, since at most seven bits follow the flag);
-- a flag then seven ones (flag, then abort of an empty frame: silent);
+- a flag then seven ones: abort of a frame with no committed bit, silent;
 - an abort of a frame with at least one committed bit: status ABORT.
 
-Frame rules. A frame is the committed bits between two flags. Zero committed
-bits: dropped silently (idle flags, shared flags). Not a whole number of octets:
-NON_OCTET. Fewer than FCS + 1 octets: LEN_VIOL. More octets than the channel's
-``MAX_LEN`` or the descriptor buffer: data beyond is not stored, LEN_VIOL.
-FCS good iff the CRC register (initialised to all ones, reflected) equals
-0xF0B8 (FCS-16) or 0xDEBB20E3 (FCS-32) at the closing flag. The FCS bytes are
-stored and counted in the length. All-ones idle after a flag is an abort of an
-empty frame: silent.
+Frame rules. A frame exists from its first committed bit; it is the committed
+bits between two flags. The model and the RTL both follow this table:
+
+=====================================  ======================================================
+Case                                   Result
+=====================================  ======================================================
+no committed bit, then flag or abort   dropped silently (idle flags, shared flags, all ones)
+closing flag                           status: ``LENGTH`` = octets stored; ``NON_OCTET`` if
+                                       committed bits mod 8 != 0; ``FCS_ERR`` if the CRC
+                                       register is not 0xF0B8 (FCS-16) / 0xDEBB20E3 (FCS-32)
+                                       or the frame is non-octet; ``LEN_VIOL`` if fewer than
+                                       FCS + 1 octets or more than ``MAX_LEN``
+abort (seven ones)                     status ``ABORT``; ``LENGTH`` = octets stored before the
+                                       abort; ``FCS_ERR``, ``NON_OCTET`` not evaluated;
+                                       ``LEN_VIOL``, ``OVERRUN`` as far as already seen
+abort command on an open frame         as abort, if the frame exists; otherwise silent
+pool full for data                     data dropped from then on, ``OVERRUN`` at close
+pool full even for the status word     frame LOST: one ``LOST`` event, no status
+=====================================  ======================================================
+
+Octets beyond ``MAX_LEN`` are not stored (the CRC still runs). The FCS octets
+are stored and counted in ``LENGTH``. Truncation at the descriptor's ``SIZE``
+is the DMA's (below).
 
 CRC in one cycle. R5 evaluates the reflected CRC for 0..8 input bits as nine
 XOR matrices and selects by ``m`` (a 9:1 mux after a 6-level XOR tree); FCS-16
@@ -386,11 +428,10 @@ and FCS-32 are two such blocks selected per channel.
 
 Forwarding. The context RAM is read in R2 and written in R6, so a byte misses
 the writes of up to five older bytes in flight (the one in R6 writes in the same
-cycle as the read, and the macro does not resolve that collision). Each field
-group is owned by the stage that computes it; a byte takes each group from the
-nearest older byte of the same channel that has completed it, otherwise from
-the RAM. Concretely (Qx is the register after stage x, W the word written in
-the previous cycle):
+cycle as the read, and the macro does not resolve that collision). A byte takes
+each group from the nearest older byte of the same channel that has completed
+it, otherwise from the RAM. Qx is the register after stage x, W the word
+written in the previous cycle:
 
 ========  ===============================  ==================================
 Where     Group(s)                         Sources, nearest first
@@ -405,31 +446,43 @@ R5        P                                Q5 (1 ahead), Q4b
 ========  ===============================  ==================================
 
 A match is ``valid && chan ==`` in that register, so bubbles do not change the
-rule. Every distance from 1 to 5 is thus covered, and 6 and more read the RAM
-after the write. A bound checker recomputes the expected context per channel
-in a reference array and asserts the forwarded value equals it at R5.
+rule. Every distance from 1 to 5 is covered, and 6 and more read the RAM after
+the write. A bound checker keeps a reference copy of each channel's context
+(updated at R6) and asserts that each group entering its owner stage equals it.
 
-Commands. Start, stop, abort and reset enter R0 as tokens ``{op, chan}`` and
-travel the pipeline like bytes, so forwarding covers them. Reset writes a fresh
-context (HUNT, wp := 0); abort closes an open frame with ABORT status and goes
-STOPPED; stop sets ``stop_req``, which takes effect at the next closing flag or
-abort (a channel in HUNT stops at once); start leaves STOPPED for HUNT.
+Commands. Start, stop, abort and reset are tokens that travel the pipeline like
+bytes, so forwarding covers them; a token writes each group in that group's
+owner stage, so a byte right behind it sees the new value:
 
-Pool writes. An octet is written as a byte (byte enable) at ``wp``; the first
-octet of a word is written as a whole word with zeros in the other lanes, so pad
-bytes are zero; at frame
-close the engine pads to the word boundary and writes the status word with
-tag = 1. A byte is stored only if at least two words are free (fill computed
-from ``wp`` and the rp mirror), so the status word always fits; a frame that
-runs out of space stops storing and closes with OVERRUN. A frame that finds no
-room even for its status word is lost: ``LOST`` event (with count) and the
-per-channel lost counter. A byte causes zero, one or two writes (octet;
-octet and status word), queued in the 16-deep pool write queue, which drains one
-write per cycle; R0 issues a byte only if the free entries minus two per byte in
-R1..R6 are at least two, so the queue never overflows.
+=======  ===========================  ==========================  ============================
+Token    K (R4)                       L (R4b)                     P (R5)
+=======  ===========================  ==========================  ============================
+reset    ``ones`` := 0                STOPPED, hold empty         fresh: ``wp`` := 0, CRC init
+start    ``ones`` := 0                STOPPED -> HUNT             unchanged
+stop     unchanged                    ``stop_req`` := 1; HUNT ->  unchanged
+                                      STOPPED at once
+abort    ``ones`` := 0                STOPPED                     close with ABORT if the frame
+                                                                  exists
+=======  ===========================  ==========================  ============================
 
-Service requests. R6 sends ``{chan, data}`` when the fill crosses the channel's
-threshold and ``{chan, frame_end}`` on every status word.
+``stop_req`` takes effect at the next closing flag or abort; the status is
+written first. STOPPED ignores bytes. Each token reports completion to the
+command executor at R6.
+
+Pool writes. The first octet of a word is written as a whole word with zeros
+in the other lanes and later octets as single bytes, so pad bytes are zero. At
+a frame close the engine writes the status word (tag = 1) in the next word and
+moves ``wp`` to the word after it. A new data word is started only if, with it,
+one word is still free for the status word; a frame that runs out of space stops
+storing and closes with OVERRUN; a frame that finds no room even for its status
+word is LOST. A byte causes zero, one or two writes (octet; octet and status
+word), queued in the 16-deep pool write queue, which drains one write per
+cycle; R0 issues a byte only if the free entries minus two per byte in R1..R6
+are at least two, so the queue never overflows.
+
+Service requests. R6 sends ``{chan, data}`` after every word it completes while
+the fill is at or above the channel's threshold, and ``{chan, frame_end}`` with
+every status word; repeats are absorbed by the request bits (buffer manager).
 
 Transmit engine (``mdh_tx_engine``)
 -----------------------------------
@@ -445,110 +498,169 @@ T1     map RAM                            (RAM access)
 T2     map entry                          same-channel interlock; unmapped -> 0xFF;
                                           ctx, cfg, wp-mirror read addresses
 T3     ctx, cfg, wp-mirror RAMs           registered
-T4     Q3                                 pool address ``base + rp``; pool read
+T4     Q3                                 pool word address ``base + rp/4``; pool read
 T5     pool RAM                           (RAM access)
 T6     pool word, tag                     registered
-T7     Q6                                 next symbol: header, data byte, FCS byte, flag,
-                                          ones, abort; CRC; stuff -> 8..10 bits
+T7     Q6                                 next symbol: data byte, FCS byte, flag, ones,
+                                          abort; CRC; stuff -> 8..10 bits; header take
 T8     Q7                                 append to the bit accumulator, take ``n`` bits,
                                           spread into mask positions (unused bits = 1)
 T9     Q8                                 write ctx, rp mirror; byte to highway FIFO;
                                           events; service request
 =====  =================================  ==============================================
 
-Context entry (96 bits): ``state`` (IDLE, FLAGS, DATA, FCS, CLOSE, SKIP,
-STOPPED; 3), ``acc`` (17) and ``acc_n`` (5) bit accumulator, ``ones`` (3),
-``crc`` (32), ``flags`` (flags sent since the last frame, saturating; 4),
-``remain`` (octets left in the frame; 14), ``rp`` (byte pointer in the region;
-15), ``stop_req``/``abort_req`` (2), spare 1.
+Context entry (96 bits):
+
+============  =====  ==================================================================
+Field         Bits   Meaning
+============  =====  ==================================================================
+``state``     3      STOPPED, IDLE, DATA, FCS, CLOSE, SKIP
+``acc``       17     bit accumulator, oldest bit in bit 0
+``acc_n``     5      bits in ``acc``
+``ones``      3      ones run of the stuffed stream
+``crc``       32     running FCS register
+``flags``     4      flags sent since the last frame's data, saturating at 15
+``remain``    14     octets left in the frame (or length of the next frame, below)
+``hdr_ok``    1      ``remain`` holds the next frame's length
+``fcs_n``     2      FCS octets left
+``rp``        15     pool read pointer: word [14:2] and byte [1:0] in the region
+============  =====  ==================================================================
+
+(The 8-bit ``sent`` count lives in the rp mirror word, which only the engine
+writes.)
 
 Symbols. Each request needs ``n`` = popcount(mask) bits. If ``acc_n < n`` the
 engine appends one symbol: a data byte stuffed to 8..10 bits (the ones run
 carries across bytes and timeslots), an FCS byte (complemented CRC, least
 significant byte first, stuffed), a flag (8 bits, not stuffed), 0xFF in all-ones
-idle, or the abort 0xFE (a zero and seven ones). Since a symbol has at least
-8 >= n bits, one symbol per request keeps ``acc_n >= 0``; ``acc`` never holds
+idle, or the abort 0xFE (a zero and seven ones). A symbol has at least 8 >= n
+bits, so one symbol per request keeps ``acc_n >= 0``, and ``acc`` never holds
 more than 7 + 10 = 17 bits.
 
-Between frames. After a closing flag, ``flags`` = 1. A new frame starts when its
-header word is in the pool and either the whole frame or at least half the
-region is present, and ``flags >= MIN_FLAGS`` (1 means the closing flag opens
-the next frame: single shared flag). In flag idle the engine sends flags until
-then; in all-ones idle it sends 0xFF and always sends an opening flag first.
+Header. The pool word read by every request is the word at ``rp``. While the
+engine sends FCS octets or flags, ``rp`` already points at the next frame's
+header word (tag 1), so T7 takes its length into ``remain`` (``hdr_ok``) in a
+request that also emits a symbol; no request emits nothing.
+
+Between frames. After a closing flag ``flags`` = 1; a 0xFF symbol sets it to 0.
+A frame starts when ``hdr_ok``, the pool holds the whole frame or at least half
+the region, and ``flags >= MIN_FLAGS``; otherwise the engine sends idle: flags
+(flag idle) or 0xFF (all-ones idle, where a frame after ones is therefore
+preceded by at least ``MIN_FLAGS`` >= 1 flags). With ``MIN_FLAGS`` = 1 and the
+next frame ready, the closing flag is also the opening flag.
 
 Underrun. In DATA, a byte that is not yet in the pool is an underrun: the engine
-sends the abort, posts UNDERRUN, and enters SKIP, in which every request moves
-``rp`` past all the frame's bytes already present (one add and one compare, no
-loop) until the frame's remaining octets are consumed; then IDLE.
+sends the abort, posts UNDERRUN (``INFO`` = the frame's ``sent`` number), and
+enters SKIP, in which every request moves ``rp`` past all the frame's bytes
+already present (one add and one compare, no loop) until the frame's remaining
+octets are consumed; then IDLE. The frame counts as sent.
+
+Sent frames. At each closing flag or underrun abort the engine increments
+``sent`` and writes it with ``rp`` into the rp mirror; the DMA returns one
+descriptor per sent frame, in ring order (below), so ``OWN`` = 0 on a transmit
+descriptor means the frame has left the block.
 
 Unmapped or disabled. A slot whose map entry has ``en`` = 0 is sent as 0xFF
 without touching any context. A mapped channel that is STOPPED sends its idle
 fill (flags or ones per configuration).
 
 Same channel close together. Requests for one channel come from one highway
-and are one timeslot (78 cycles) apart, so T2 simply holds a request whose
-channel is in T3..T9 until it leaves (never taken in normal operation; counted
-by a cover point). This is a correct stall, not forwarding, because the
-transmit pool read sits between context read and write.
+and are one timeslot (78 cycles) apart, so T2 holds a request whose channel is
+in T3..T9 until it leaves; this is taken only behind a command token (counted by
+a cover point) and is budgeted in the prefetch budget. It is a correct stall,
+not forwarding, because the pool read sits between context read and write.
 
-Commands. Tokens as in receive: stop sets ``stop_req`` (finish the frame, then
-STOPPED); abort sends the abort now, SKIPs the rest of the frame and stops;
-reset re-initialises the context (``rp`` := region start, IDLE).
+Commands (tokens, as in receive; the sequences with the DMA are under
+Registers and events): start: STOPPED -> IDLE. Stop: send every frame in the
+pool, then STOPPED once the DMA reports it has stopped fetching. Abort: send the
+abort now if in DATA or FCS (that frame counts as sent), then ``rp`` := the wp
+mirror (the rest of the pool is dropped) and STOPPED. Reset: fresh context
+(``rp`` := 0, ``sent`` := 0, STOPPED).
 
 Buffer manager (``mdh_bufmgr``)
 -------------------------------
 
-Job. Two 16 KB pools (receive, transmit) of 32-bit words with a one-bit tag per
-word, split among channels in 16-byte units; the pointer mirrors; the service
-request queues.
+Job. Two pools (receive, transmit) of 32-bit words with a one-bit tag per word,
+split among channels in 16-byte units; the pointer mirrors; the service request
+bits and queues.
 
-Regions. Each channel has, per direction, ``POOL_BASE`` (unit index) and
-``POOL_UNITS`` (1..1,024) in its configuration. The region is a circular buffer
-of ``4*POOL_UNITS`` words; pointers wrap by compare-and-reset, never by a
-divide. Regions are changed only while the channel is stopped in that direction
-and then reset (software rule; overlap of two regions is a software error that
-the hardware does not search for). Sizing guide: 8 bytes per timeslot
-(one 125 us frame per timeslot is 1 ms of line time per unit of 16 bytes for a
-two-slot channel); 16 KB / 2,048 timeslots gives exactly that.
+Regions. Each channel has, per direction, ``BASE`` (unit index) and ``UNITS``
+(1..1,024; 0 = no region) in its configuration. The region is a circular buffer
+of ``4*UNITS`` words; pointers wrap by compare-and-reset, never by a divide.
+Regions are changed only while the channel is stopped in that direction and
+then reset (software rule; overlapping regions are a software error that the
+hardware does not search for).
+
+Sizing rule. The targets hold when every channel has at least one unit per two
+timeslots (``UNITS >= max(1, ceil(N/2))`` for N slots): 8 bytes per slot, i.e.
+1 ms of line time. With 2,048 slots that uses all 1,024 units; a map with more
+channels than ``2,048 / N`` cannot give wide channels their share, and the
+driver must then narrow or drop channels. The full-load tests use two maps that
+obey it: 464 channels of mixed width (256 x 2, 128 x 4, 64 x 8, 16 x 32 slots)
+and 1,024 channels of 2 slots.
 
 Frame boundaries. Receive: frames start word-aligned; the tagged word after a
-frame's data is its status ``{status bits, length}``. Transmit: the DMA writes a
-tagged header word ``{length}`` and then the frame's words; the engine knows the
-last octet from the length.
+frame's data is its status. Transmit: the DMA writes a tagged header word
+``{length}`` and then the frame's words; the engine knows the last octet from
+the length.
 
-Pointers. Receive ``wp`` is owned by the engine (in its context) and mirrored in
-``rx_wp_mirror`` for the DMA; receive ``rp`` is owned by the DMA and mirrored
-in ``rx_rp_mirror`` for the engine. Transmit the other way round. Each mirror is
-written by its owner only; the reader sees a value at most a few cycles old,
-which is always conservative (less data, less space).
+Pointers and mirrors. Each pointer has one owner and a mirror that only the
+owner writes, read by the peer:
 
-Service requests. Per direction and channel, three flop bits: ``queued``,
-``dirty``, ``parked``.
+================  ================================  ===================================
+Mirror            Written by, when                  Holds
+================  ================================  ===================================
+``rx_wp_mirror``  rx engine R6, every write-back    word pointer, ``stopped``
+``rx_rp_mirror``  DMA, when a service's words have  word pointer
+                  left the pool (completion)
+``tx_wp_mirror``  DMA pool writer, per word landed  word pointer (committed, in order)
+``tx_rp_mirror``  tx engine T9                      byte pointer, ``sent`` (8), ``stopped``
+================  ================================  ===================================
 
-==========================================  ==========================================
-Event                                       Action
-==========================================  ==========================================
-engine request, not queued, not parked      push chan into the request FIFO, queued
-engine request, queued                      dirty := 1
-DMA done(chan), dirty                       dirty := 0, push again (stay queued)
-DMA done(chan), not dirty                   queued := 0
-DMA park(chan) (ring empty, bus error)      parked := 1, queued := 0, dirty := 0
-kick or start command                       parked := 0, push if not queued
-==========================================  ==========================================
+A mirror is written only after the data it describes are in place (or gone), so
+a stale read is always conservative (less data, less space). The mirror RAMs
+forward the write data to a read of the same address in the same cycle (the
+wrapper's bypass), because the macro returns no defined value then. The reset
+sweep clears them.
 
-Engine and DMA events for the same channel in one cycle are resolved in one
-update, so no request is lost. The FIFO holds each channel at most once, so a
-1,024-deep FIFO (RAM) can never overflow. Re-pushes from the DMA wait in a
-one-entry register when the engine pushes in the same cycle.
+Thresholds. ``THRESH`` (words, default ``min(16, UNITS)``). Receive: the engine
+requests after every word it completes while the fill is at least ``THRESH``,
+and with every status word. Transmit: the engine requests after every word it
+consumes while the free space is at least ``THRESH``, and on every sent frame.
+The DMA re-requests a channel itself while work remains (``more``, below), so a
+level that stays above the threshold is never stranded.
 
-Thresholds. Receive: request when the fill reaches ``RX_THRESH`` words
-(default half the region, at most 16 words) or at any frame end. Transmit:
-request when the free space reaches ``TX_THRESH`` words (same default) and the
-ring is not parked.
+Request bits. Per direction and channel, four flop bits: ``queued`` (in the
+FIFO or in service), ``dirty`` (asked again while queued), ``parked`` (ring
+empty: wait for a kick), ``error`` (bus error: wait for reset). All updates for
+one channel in one cycle are resolved in one update.
 
-Overrun (receive) and underrun (transmit) are the engines' (above); the buffer
-manager never drops a write: the receive pool write queue and the DMA's pool
-writes are arbitrated onto the single-port pool, engine first.
+==============================================  ====================================================
+Event                                           Action
+==============================================  ====================================================
+engine request, not queued, not parked/error    push, ``queued``
+engine request or kick, queued                  ``dirty``
+DMA done(more or dirty)                         ``dirty`` := 0, push again (stays ``queued``)
+DMA done(neither)                               ``queued`` := 0
+DMA park (ring empty), dirty clear              ``parked``; ``queued`` := 0
+DMA park, dirty set                             treated as done(more): the kick raced the fetch
+bus error                                       ``error``; the channel stays ``queued`` until its
+                                                service ends, then ``queued`` := 0
+kick or start, parked, not queued               ``parked`` := 0, push, ``queued``
+reset (DMA part)                                ``parked``, ``error``, ``dirty`` := 0 once quiet
+==============================================  ====================================================
+
+A popped channel that is ``parked`` or ``error`` is dropped at D1 and its
+``queued`` cleared there, so a channel is in the FIFO at most once and the
+1,024-deep FIFO never overflows. The FIFO has one push port: the engine has
+priority; the DMA's re-push and the command executor's push each wait in a
+one-entry register, and the DMA's completion stage and the executor stall while
+their register is full.
+
+Pool port. Each pool is single-port: receive, the engine's write queue first,
+then the DMA's reads; transmit, the engine's reads first, then the DMA's writes
+(from its response buffer). Neither side ever loses an access; the DMA side
+waits.
 
 DMA engine (``mdh_dma``, ``mdh_wbm``)
 -------------------------------------
@@ -557,83 +669,109 @@ Job. Serve the request queues: move data between pools and host buffers, fetch
 descriptors, write status and descriptor write-back, through one Wishbone B4
 pipelined master.
 
-Scheduling. The DMA pops the receive and transmit request FIFOs alternately
-(round robin, skipping an empty one). Each pop is one service of one channel;
-a channel is never in two services at once (``queued``). No RAM is searched:
-the FIFOs hold exactly the channels that need work.
+Scheduling. D0 takes, in this order: a completion (below), then the receive and
+transmit request FIFOs alternately (round robin, skipping an empty one). No RAM
+is searched: the FIFOs hold exactly the channels that need work. A channel has
+at most one service in flight, from its pop until its completion, because it
+stays ``queued`` until ``done``.
 
-Service pipeline. D0 pop; D1 read DMA state, configuration and the peer pointer
-mirror; D2 registered; D3 plan: words available (rx: ``wp - rp``; tx: free
-space and the descriptor's remaining bytes), burst length up to 16 beats, not
-crossing the region's wrap or the host buffer's end; D4 enqueue the burst into
-the work queue (waits while 4 bursts are outstanding) and write the DMA state.
-A new service can start every cycle the work queue accepts.
+Service pipeline. D0 pop; D1 read DMA state (single-port RAM: a completion's
+write has priority over a new service's read, one access per cycle), DMA
+configuration and the peer mirror; D2 registered; D3 plan one bus transaction;
+D4 put it into ``mdh_wbm`` and the service into a 4-entry service table (the
+state word read in D1 and the plan). A service does one bus transaction; the
+channel is re-pushed (``more``) if work remains, so channels take turns.
 
-DMA state per channel (receive): ring base, ring size, head index, current
-buffer address, buffer size, bytes written, descriptor valid, next-descriptor
-fetched, rp, error; (transmit): the same with bytes read, frame length, header
-written.
+Completion. When the transaction's last response is in (or it was cancelled),
+its table entry returns through D0 with the results (words moved, status word
+found, descriptor words read, failed). The completion stage computes the new
+state from the table entry and writes it, updates the mirror it owns, enqueues
+fenced writes (status, event), and reports ``done(chan, more)`` or ``park``.
 
-Pool side of a service. Receive: the DMA reads pool words ``rp`` onwards
-through a 3-word prefetch buffer (the pool's second user after the engine's
-write queue) and issues a beat only for a word it holds, dropping STB while it
-waits; the burst ends early at a tagged word. The look-ahead of one word tells
-whether the current word is a frame's last data word, whose ``SEL`` then comes
-from the status length. Only completed words (below the ``wp`` mirror) are
-moved, and a frame's last data word is completed by the same close that writes
-its status word, so the look-ahead never waits for a word that may not come.
-Transmit: read data land in a 32-word response buffer and then in the pool
-(after the engine's reads); a read burst is issued only when the buffer has
-room for its beats and all read beats outstanding, so a response is never
-refused.
+DMA state per channel: receive 128 bits: head index (12), current descriptor
+{buffer address 30, size in words 12, words written 12, valid}, next descriptor
+{address 30, size 12, valid}, prefetch failed (1), rp (12), truncating (1);
+transmit: head and tail indices (12 + 12), ``wb`` count (8), current {address,
+words to read, header written}, next {address, length, valid}, planned wp.
 
-Receive service. If no descriptor is held, enqueue a 2-beat descriptor read of
-the ring head (the response returns to the DMA as a service of kind
-``desc``); OWN = 0 means the ring is empty: park, post RING_EMPTY once, and
-wait for a kick. Otherwise move up to 16 words from the pool to the buffer. When
-the words moved reach a status word, the service enqueues in the fenced queue:
-the descriptor status write (fence: the last data burst of the frame), then the
-FRAME_DONE event (fence: the status write); then it advances the head and
-fetches the next descriptor.
+Receive plan (D3), first that applies:
 
-Transmit service. If no descriptor is held, fetch the ring head; OWN = 0: park
-(RING_EMPTY once). Otherwise write the header word to the pool (once per frame)
-and read up to 16 words of the frame into the pool, as far as the region has
-space. After the last data read is acknowledged (fence), write back the
-descriptor (OWN = 0) and post FRAME_DONE; advance and fetch the next.
+1. no current descriptor: promote next if valid; else fetch the head (2-beat
+   read) unless the last fetch found ``OWN`` = 0 and no kick came: then park
+   (RING_EMPTY once);
+2. words below the wp mirror: write up to ``min(16, available, to the region
+   wrap)`` words to the buffer, ending early at a status word. Words beyond the
+   buffer's ``SIZE`` are read out of the pool without a bus write (truncating);
+3. next descriptor empty and not failed: fetch ``head + 1`` (prefetch, so the
+   fetch is not on the closing path);
+4. nothing: done.
 
-``mdh_wbm``. Two queues feed the master port:
+At a status word the completion rewrites it if the frame was truncated
+(``LENGTH`` := ``SIZE``, ``LEN_VIOL``, ``ERR``), enqueues the status write to
+word 1 of the current descriptor (fenced on this transaction) and, if
+``FRAME_EV``, the FRAME_DONE event (fenced on the status write); advances the
+head; current := next. ``more`` = words remain, or a prefetch is due.
 
-- the work queue: bursts of 1..16 beats (read or write, incrementing
-  addresses), each with a sequence tag, issued in order;
-- the fenced queue (8 deep): single-beat writes, each naming the tag it must
-  wait for; issued when that tag and all earlier ones have been acknowledged,
-  with priority over the work queue.
+Transmit plan (D3), first that applies:
 
-Up to four bursts (a single beat counts as one) are outstanding. CYC stays high
-while any beat is queued or outstanding and falls when the port is idle. A
-stalled request holds STB, WE, ADR, SEL and DAT. Responses are matched to
-requests in order through a 4-entry outstanding table ``{tag, client, chan,
-beats}``; read data go to the transmit pool or to the descriptor register of
-the service that asked.
+1. ``sent`` (tx rp mirror) differs from ``wb``: write back the descriptor at the
+   tail (one beat, ``SEL`` = 4'b1000, ``OWN`` = 0) and, if ``FRAME_EV``, post
+   FRAME_DONE fenced on it; tail and ``wb`` advance;
+2. no current descriptor: promote next or fetch the head (as receive);
+3. header not written and a word free: write the header word into the pool;
+4. frame words left and pool space: read up to ``min(16, words left, free,
+   to the region wrap)`` words, when the response buffer has credit;
+5. current fully read: head advances, current := next; prefetch ``head + 1``;
+6. nothing: done.
 
-Fence failure. An entry whose burst got ERR completes as failed; a fenced
-write whose dependency failed is not issued and completes as failed itself, so
-the event fenced on a cancelled status write is cancelled too.
+So ``OWN`` = 0 on a transmit descriptor means its frame has been sent (or
+aborted by underrun); a descriptor write-back never precedes its frame's last
+data read.
 
-Reset of a channel. The DMA part of a reset parks the channel, waits until none
-of the four outstanding entries belongs to it (four comparators), rewrites its
-state (head 0, no descriptor, ``rp`` := 0 with its mirror), and reports to the
-command executor, which posts CMD_DONE only when the engine part (fresh
-context, ``wp`` := 0 with its mirror) is done as well.
+Pool side. Receive: the DMA streams pool words through a 3-word prefetch
+buffer into the write beats, dropping STB while it waits for a word; the burst
+ends early at a tagged word, which becomes the status. All data beats are whole
+words (``SEL`` = 4'hF); the engine zeroed the pad bytes. Only words below the
+wp mirror are moved, and a frame's last data word is completed by the same
+close that writes its status word. Transmit: read data land in a 32-word
+response buffer and then in the pool (after the engine's reads); a read burst is
+issued only when the buffer has room for its beats and all read beats
+outstanding, so a response is never refused.
 
-Bus errors. ERR ends its beat only; the master keeps CYC and collects every
-other outstanding response normally, so bursts of other channels complete and
-are delivered. The channel of the failed beat gets ``error``: its later beats
-still in flight are acknowledged and discarded (their pool data stay; the
-channel is parked), its fenced writes are cancelled, BUS_ERR(dir, chan, kind)
-is posted, and it stays parked until a reset command. No other channel is
-touched.
+``mdh_wbm``. Two queues feed the master port; every entry carries a sequence
+tag, ``{dir, chan}`` and a cancel flag:
+
+- the work queue (4 deep): one transaction per entry, a burst of 1..16 beats
+  (read or write, incrementing addresses), issued in order;
+- the fenced queue (8 deep): single-beat writes (status, event), each naming
+  the tag it must wait for; the head is issued when that tag has completed,
+  with priority over the work queue. Tags complete in order, so the head is
+  always the next to become eligible.
+
+Up to four transactions (a single beat counts as one) are outstanding. CYC is
+high while a beat is being offered or any response is outstanding, and low
+otherwise (a fenced entry waiting for an acknowledge keeps CYC high only
+because that acknowledge is outstanding). A stalled request holds STB, WE, ADR,
+SEL and DAT; WE does not change while responses are outstanding, since reads
+and writes of different transactions may follow each other only after the
+previous one has drained. Responses are matched to requests in order through a
+4-entry outstanding table.
+
+Bus errors. ERR ends its beat only. The master keeps CYC and collects every
+other outstanding response normally, so other channels' transactions complete.
+The failing channel's ``error`` bit is set at once; the beat issuer stops
+offering that transaction's remaining beats, and every queued entry (work or
+fenced) of that channel and direction is cancelled when it reaches the head
+(checked against the ``error`` bit, not by tag order, so no other channel's
+fence is affected). Its completion posts BUS_ERR(dir, chan, kind) and parks
+the channel until a reset. Read data of a failed transaction are discarded
+before the pool.
+
+Reset of a channel (DMA part). Set ``error`` (which cancels every queued entry
+of the channel, as above), wait until its service has completed (the service
+table holds four entries: four comparators), then rewrite the state (indices 0,
+no descriptors, pointer 0 with its mirror) and clear ``parked``, ``error``,
+``dirty``. Steps with the engine are under Commands.
 
 Registers and events (``mdh_regs``, ``mdh_evq``)
 ------------------------------------------------
@@ -641,132 +779,167 @@ Registers and events (``mdh_regs``, ``mdh_evq``)
 Slave. Wishbone B4 pipelined, one request accepted per cycle when not stalled,
 responses in order, one cycle of latency for flop registers and three for
 RAM-backed windows (the slave stalls while a RAM answer is pending or a RAM
-port is busy). ERR answers: an unmapped address, a write with ``SEL`` not
+port is busy). ERR answers: an unmapped address, any access with ``SEL`` not
 4'hF, a write to a read-only register, a shadow-map write to a highway whose
 swap is pending or copying. A command write while the command FIFO is full
 stalls; it is not an error.
 
-Commands. ``CMD`` = ``{op, dir, chan}`` goes into an 8-deep FIFO; the
-executor sends receive tokens to R0, transmit tokens to T0, and DMA actions to
-the DMA (reset of the DMA state; kick). Each command ends with CMD_DONE(op,
-dir, chan), posted when its effect is complete:
+Commands. ``CMD`` = ``{op, dir, chan}`` goes into an 8-deep FIFO. The executor
+takes one command per cycle and starts its first step; only reset makes it wait
+(for the DMA to quiesce the channel, at most the four transactions of the
+service table, about 150 cycles). Later steps are chained by the units
+themselves, so a stop waiting for a long frame never blocks another command.
+CMD_DONE(op, dir, chan) is posted by the unit that finishes last:
 
-=======  =======================================  =======================================
-Op       Receive                                  Transmit
-=======  =======================================  =======================================
-start    HUNT; DMA unparks                        IDLE fill, DMA unparks and fetches
-stop     finish the frame in flight (its status   finish the frame on the line, then
-         written), then STOPPED                   STOPPED; later frames stay in the ring
-abort    close the frame in flight with ABORT     send abort now, drop the frame, STOPPED
-         status now, STOPPED
-reset    drop the frame, context and pool         context, pool pointers and DMA state
-         pointers and DMA state cleared, head     cleared, head index 0, STOPPED
-         index 0, STOPPED
-kick     descriptors were given: unpark           frames were queued: unpark
-=======  =======================================  =======================================
+=======  =================================================  =================================================
+Op       Receive                                            Transmit
+=======  =================================================  =================================================
+start    engine token (STOPPED -> HUNT); DMA unparks;       engine token (STOPPED -> IDLE); DMA unparks;
+         done at once                                       done at once
+stop     engine token (``stop_req``); the engine goes       DMA stops fetching new descriptors (finishes the
+         STOPPED after the frame in flight; CMD_DONE when   frame it is reading); the engine sends what is in
+         the DMA has written its status (``stopped`` in     the pool, then STOPPED; CMD_DONE then. Frames not
+         the wp mirror and ``rp`` = ``wp``); waits while    fetched keep ``OWN`` = 1
+         the ring is empty
+abort    engine token: the frame in flight is closed with   DMA parks and quiesces; engine token: abort on the
+         ABORT now; then as stop                            line if in a frame (it counts as sent), drop the
+                                                            rest of the pool, STOPPED; the DMA writes back the
+                                                            sent frames, rewinds head to tail; CMD_DONE
+reset    DMA quiesces; engine token reset (STOPPED, fresh   DMA quiesces; engine token reset (STOPPED,
+         context, ``wp`` := 0 with mirror); DMA state       ``rp`` := 0, ``sent`` := 0 with mirror); DMA
+         cleared; CMD_DONE. The frame in flight and the     state cleared; CMD_DONE. Nothing is written back:
+         pool's data are dropped without status             software re-initialises the ring
+kick     unpark if parked for an empty ring (not for a      same
+         bus error); if queued, ``dirty``
+=======  =================================================  =================================================
+
+Reset ends any stop or abort in progress on that channel and direction; only
+the reset's CMD_DONE is posted. A second command to a channel is applied in
+order behind the first (tokens and DMA steps keep FIFO order).
 
 Events. Sources post ``{type, dir, chan, info, fence}`` into a 16-deep staging
-FIFO (round robin over sources). The writer takes an entry, writes it at
-``EQ_BASE + 4*prod`` as a fenced write (after the status it reports), and
-increments ``prod`` when it is acknowledged. Full queue (``prod - cons ==
-size``): the event is not written; ``EQ_LOST`` counts it and, when space
-returns, the next entry written is an OVERFLOW event carrying the count; the
-overflow interrupt is immediate. Rings stay the truth: software that sees
-OVERFLOW rescans its rings. A staging FIFO that is full behaves the same (drop,
-count, OVERFLOW).
+FIFO (round robin over sources; sources that cannot wait drop and count when it
+is full). The writer allocates the next slot (``alloc``) and puts the entry into
+the fenced queue (fenced on the write it reports, if any); several event writes
+can be outstanding. ``EQ_PROD`` advances, in order, as their acknowledges
+arrive, and only then does the coalescing logic count them. Full queue
+(``alloc - EQ_CONS == size``): the event is not written and ``EQ_LOST``
+counts it; ``IRQ_STATUS.OVERFLOW`` is set at the first drop; when space
+returns, the next entry written is an OVERFLOW event carrying the count N,
+and ``EQ_LOST`` is reduced by N (drops after N was taken stay counted). An event
+write that gets ERR leaves a hole: ``EQ_PROD`` passes it, ``EQ_LOST`` counts
+it and ``IRQ_STATUS.BUS_ERR`` is set; its slot keeps the stale ``PHASE``.
+Writing ``EQ_BASE`` or ``EQ_SIZE`` clears ``alloc``, ``EQ_PROD`` and
+``EQ_CONS``. Rings stay the truth: software that sees OVERFLOW rescans them.
 
-Interrupt coalescing. ``irq_o`` = ``IRQ_STATUS & IRQ_ENABLE``. ``IRQ_STATUS.EV``
-is set when events written since the last acknowledge reach ``COAL_COUNT``, or
-when the oldest of them is ``COAL_TIME`` microseconds old (a 1 us tick from a
-prescaler of 80); errors (OVERFLOW, BUS_ERR, LOA) set it at once. Writing 1 to
-``IRQ_STATUS.EV`` clears it and restarts both counters.
+Interrupt coalescing. ``irq_o`` = OR of ``IRQ_STATUS & IRQ_ENABLE``.
+``IRQ_STATUS.EV`` is a level, not a latch: it is 1 while ``EQ_PROD -
+EQ_CONS >= COAL_COUNT``, or while the queue is not empty and the coalescing
+timer has reached ``COAL_TIME`` microseconds (a 1 us tick from a prescaler of
+80). The timer runs while ``EQ_PROD != EQ_CONS`` and restarts when software
+writes ``EQ_CONS``. So no event is left unsignalled by an acknowledge race.
+``OVERFLOW``, ``BUS_ERR`` and ``LOA`` are sticky (W1C) and immediate.
 
 Budgets
 -------
+
+Assumptions of every figure below, and of the target tests: host memory stalls
+each offered beat with probability 0.5 (2 cycles per beat on average) and
+acknowledges each accepted beat after 1 to 3 cycles (uniform, mean L = 2), in
+order; one descriptor per frame; per-frame events on in both directions;
+random payload (1.6 % stuffing); FCS-16 unless stated.
 
 Cycles per byte
 ~~~~~~~~~~~~~~~
 
 80 MHz against 2,048 timeslots x 8,000 bytes/s = 16.384 M bytes/s per
 direction: 80 / 16.384 = **4.88 cycles per timeslot byte**. Each engine handles
-one byte per cycle, so each pipeline is 20.5 % occupied by line bytes, plus
-command tokens (negligible). The DMA service pipeline accepts one service per
-cycle; at full load it sees about 1.5 M services/s (2 %).
+one byte per cycle, so each pipeline is 20.5 % occupied by line bytes (the
+receive side in bursts of four bytes per word), plus command tokens. The DMA
+starts one service per transaction: at most 8 M/s (10 % of cycles) in the
+32-octet case below; its service table of four allows one service every three
+cycles.
 
 RAM inventory
 ~~~~~~~~~~~~~
 
-Accesses are per cycle at peak; "P" = port.
+Accesses are per cycle at peak; "P" = ports. Slow-corner clock-to-data from the
+kit's Liberty files: 7.2 to 7.7 ns for the 1,024-deep macros, 9.2 ns for the
+4,096-deep ones, about 1 ns setup on enables; every output goes into a flop and
+every enable comes from one.
 
-==================  ======================  ====  =========================  =========================================
-RAM                 line-card (minimal)     Pts   Peak use                   SG13G2 mapping (minimal)
-==================  ======================  ====  =========================  =========================================
-rx map              4,096 x 19 (128 x 19)   1P    1 rd/cyc engine; sw, copy  3 x 1P_4096x8 (flops)
-tx map              4,096 x 19 (128 x 19)   1P    same                       3 x 1P_4096x8 (flops)
-rx context          1,024 x 87 (8 x 87)     2P    1 rd + 1 wr / cyc          3 x 2P_1024x32 (flops)
-tx context          1,024 x 96 (8 x 96)     2P    1 rd + 1 wr / cyc          3 x 2P_1024x32 (flops)
-rx config           1,024 x 36 (8 x 36)     1P    1 rd/cyc; sw               1P_1024x64 (flops)
-tx config           1,024 x 27 (8 x 27)     1P    1 rd/cyc; sw               1P_1024x32 (flops)
-rx/tx dma config    1,024 x 59 (8 x 59)     1P    1 rd/cyc; sw               1P_1024x64 each (flops)
-rx pool             4,096 x 32 (512 x 32)   1P    1 wr/cyc + DMA rd          2 x 1P_4096x16 (1P_512x32)
-tx pool             4,096 x 32 (512 x 32)   1P    1 rd/cyc + DMA wr          2 x 1P_4096x16 (1P_512x32)
-pool tags (each)    512 x 8 (64 x 8)        1P    with its pool (bit write)  1P_512x8 (flops)
-rx/tx wp mirror     1,024 x 13 (8 x 10)     2P    1 wr + 1 rd / cyc          2P_1024x16 (flops)
-rx/tx rp mirror     1,024 x 15 (8 x 12)     2P    1 wr + 1 rd / cyc          2P_1024x16 (flops)
-rx/tx dma state     1,024 x 128 (8 x 128)   1P    1 rd or 1 wr / cyc         2 x 1P_1024x64 (flops)
-rx/tx request FIFO  1,024 x 10 (8 x 3)      2P    1 push + 1 pop / cyc       2P_1024x16 (flops)
-==================  ======================  ====  =========================  =========================================
+==================  ======================  ====  =========================  ======================================
+RAM                 line-card (minimal)     Pts   Peak use                   SG13G2 mapping (minimal: flops unless
+                                                                             named)
+==================  ======================  ====  =========================  ======================================
+rx map              4,096 x 19 (128 x 19)   1P    1 rd/cyc engine; sw, copy  3 x 1P_4096x8
+tx map              4,096 x 19 (128 x 19)   1P    same                       3 x 1P_4096x8
+rx context          1,024 x 88 (8 x 88)     2P    1 rd + 1 wr / cyc          3 x 2P_1024x32
+tx context          1,024 x 96 (8 x 96)     2P    1 rd + 1 wr / cyc          3 x 2P_1024x32
+rx config           1,024 x 41 (8 x 41)     1P    1 rd/cyc; sw               1P_1024x64
+tx config           1,024 x 32 (8 x 32)     1P    1 rd/cyc; sw               1P_1024x32
+rx, tx dma config   1,024 x 60 (8 x 60)     1P    1 rd/cyc; sw               1P_1024x64 each
+rx, tx pool         4,096 x 32 (512 x 32)   1P    1/cyc engine + DMA         2 x 1P_4096x16 each (1P_512x32)
+pool tags           512 x 8 (64 x 8)        1P    with its pool (bit write)  1P_512x8 each
+rx wp, rx rp,       1,024 x 13/12/12/23     2P    1 wr + 1 rd / cyc, bypass  2P_1024x16 x 3, 2P_1024x32
+tx wp, tx rp mirr.  (8 x ...)
+rx, tx dma state    1,024 x 128 (8 x 128)   1P    1 rd or 1 wr / cyc         2 x 1P_1024x64 each
+rx, tx req FIFO     1,024 x 10 (8 x 3)       2P    1 push + 1 pop / cyc       2P_1024x16 each
+==================  ======================  ====  =========================  ======================================
 
-RAMs of 128 entries or fewer are flop arrays behind the same wrapper. Line-card
-macro area from the kit's Liberty files: about 6.5 mm2 (pools and tags 1.1,
-contexts 1.6, maps 0.9, DMA state 1.1, mirrors and request FIFOs 0.9, config
-0.9). Software writes to a channel's pool registers go to both the engine's and
-the DMA's configuration RAM, so each RAM has one hardware reader.
+Line-card macro area from the Liberty files: about 6.6 mm2 (maps 0.9,
+contexts 1.6, configuration 0.9, pools and tags 1.1, mirrors 0.7, DMA state
+1.1, request FIFOs 0.3). Software writes to a channel's pool registers go to
+both the engine's and the DMA's configuration RAM, so each RAM has one hardware
+reader. Minimal needs one macro per pool (2 KB) and flops elsewhere.
 
 Wishbone master occupancy
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Busy = cycles with ``wbm_cyc_o`` high. Host memory stalls each request cycle
-with probability 0.5, so a beat takes 2 cycles on average; four bursts
-outstanding hide the acknowledge latency except when the port drains. Per frame
-and direction (one descriptor per frame, per-frame events on):
+Busy = cycles with ``wbm_cyc_o`` high = 2 cycles per beat, plus up to L cycles
+per transaction that finds the port otherwise idle (its last acknowledge). A
+data transaction moves about ``THRESH`` + 0.5 words, so small regions cost more
+transactions. Per frame and direction: receive = descriptor prefetch (2 beats,
+1 transaction) + data + status (1) + event (1); transmit = descriptor (2, 1)
++ data + write-back (1) + event (1).
 
-======================================  =====================  =====================
-Item                                    32-byte frames         32..1,500 (mean 766)
-======================================  =====================  =====================
-line bytes/frame (FCS-16, 1 flag,       35.6                   781
-random data, 1.6 % stuffing)
-frames/s per direction                  460 k                  21.0 k
-rx beats: desc 2 + data + status 1 +    2 + 9 + 1 + 1 = 13     2 + 192 + 1 + 1 = 196
-event 1
-tx beats: desc 2 + data + wb 1 + ev 1   2 + 8 + 1 + 1 = 12     2 + 192 + 1 + 1 = 196
-beats/s both directions                 11.5 M                 8.2 M
-busy cycles/s (2 per beat)              23.0 M = 28.8 %        16.5 M = 20.6 %
-drain tails (port idles, +4 cycles,     +1.5 %                 +0.1 %
-one per frame end at worst)
-**total**                               **30.3 %**             **20.7 %**
-======================================  =====================  =====================
+==============================  ==========  ===============  ============  ==============
+Case                            beats/s     transactions/s   busy, L = 2   busy, half of
+                                                             no overlap    L hidden
+==============================  ==========  ===============  ============  ==============
+32..1,500 octets (mean 766,     8.2 M       2.9 M            **27.7 %**    24.1 %
+21.0 k frames/s/dir), 464 ch.
+same, 1,024 x 2-slot map        8.2 M       5.5 M            **34.3 %**    27.5 %
+32 octets only (460 k/s), 464   11.5 M      5.4 M            42.3 %        35.5 %
+32 octets only, 1,024 x 2       11.5 M      8.0 M            48.7 %        38.7 %
+==============================  ==========  ===============  ============  ==============
 
-FCS-32 adds two line bytes per frame: 32-byte frames give 436 k frames/s, 9 data
-words on receive, 28.7 %; the long mix is unchanged within 0.1 %. All under the
-40 % limit; the 32-byte case is the bound and is measured by a test.
+The requirement's load (32..1,500 octets) meets the 40 % limit with either map,
+even with no overlap of acknowledge tails (at L = 3 without overlap: 31.3 % and
+41.2 %, so the 1,024-channel map is the edge case and is measured). A load of
+only 32-octet frames is not a target; it may exceed 40 % (36 to 49 %), and the
+test that measures it records the figure. FCS-32 adds two line octets per frame
+(fewer frames/s, the same number of receive words for 32 octets): no worse.
 
 Closing flag to status write
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Path: flag in the last bit of a timeslot (<= 1 us to finish the byte), word
 packing (<= 3 more slots, 2.9 us), FIFO crossing (0.05 us), R0..R6 (0.1 us),
-service queue wait, tail data burst and its acknowledges, status write.
+service queue wait, tail data transaction and its acknowledge, status write.
 
-Worst case: all 1,024 channels (two slots each, 16-byte regions, threshold 2
-words) close a frame in the same 125 us. Each closing service moves at most
-3 words (threshold 2 plus a partial word) and enqueues status and event: 5 beats
-= 10 cycles, so the last of 1,024 waits 10.2 k cycles = 128 us. Transmit
-services interleave (round robin) but at full load take about 15 % of the port
-(512 words and 460 k/s x 4 beats per 125 us), stretching it to 151 us. Total
-about 156 us against 250 us. Channels with larger regions have larger tails
-but fewer of them exist: the sum of all tails is bounded by half of each region,
-8 KB = 2,048 words = 4,096 cycles, which is inside the figure above.
+Worst case: 1,024 two-slot channels (one unit, ``THRESH`` = 1 word) close a
+receive frame and end a transmit frame in the same 125 us. Each receive close
+costs at most 2 tail words + status + event = 4 beats; each transmit end a
+write-back and an event = 2 beats; the next descriptors were prefetched during
+the frame, so no fetch is on this path. 1,024 x 6 beats x 2 cycles = 12.3 k
+cycles = 154 us. Steady transmit refill and other receive data take about 10 %
+of the port meanwhile (170 us), and each event waits for its status
+acknowledge at the head of the fenced queue (1,024 x L = 26 us if none of it
+overlaps): **about 200 us** against 250 us. Receive headroom of such a channel
+after its request: 2 words = 500 us, so nothing overruns meanwhile. Wider
+channels have larger tails, but the sum of all tails is bounded by the
+thresholds, at most 2,048 words in total, which the figure already covers.
 
 FIFO and queue depths
 ~~~~~~~~~~~~~~~~~~~~~
@@ -778,13 +951,14 @@ rx afifo per highway        4      one word per 3.9 us; core drains within 64 cy
 tx request afifo            4      at most 2 requests outstanding per highway
 tx byte afifo               4      at most 2 bytes (current + prefetched)
 rx pool write queue         16     R0 issues only with credit for 2 writes per byte in flight
-dma rx prefetch             3      pool read latency 2 plus one word of look-ahead
+dma rx prefetch             3      pool read latency 2 plus one word in hand
 dma tx response buffer      32     read bursts issued only with credit for every beat
 request FIFOs (rx, tx)      1,024  each channel at most once (``queued``)
-wbm work queue              4      four bursts outstanding
-wbm fenced queue            8      status + event per frame end; services wait when full
+dma service table           4      one entry per transaction in flight
+wbm work queue              4      four transactions outstanding
+wbm fenced queue            8      status + event per frame end; completions wait when full
 event staging FIFO          16     bursts of 16 highways or frame ends; overflow counted
-command FIFO                8      slave stalls when full
+command FIFO                8      slave stalls when full; only reset makes the executor wait
 ==========================  =====  ==============================================================
 
 Longest combinational paths at 80 MHz
@@ -793,11 +967,12 @@ Longest combinational paths at 80 MHz
 =====================================  ==========================================================
 Path                                   How it is kept short
 =====================================  ==========================================================
-RAM clock-to-data (7.4 ns slow)        every RAM output lands in a flop; at most one 2:1 or
-                                       3:1 forwarding mux before it (R3)
+RAM clock-to-data (7.7 / 9.2 ns)       every RAM output lands in a flop, at most one forwarding
+                                       or bypass mux before it (R3, mirrors)
+RAM enables and addresses              driven from flops (R0 grant, credit decision registered)
 R4 scan over 8 bits                    ones run is 3 bits; each step is a compare and an
                                        increment (~3 levels), 8 steps ~ 24 levels
-R4b hold-back merge                    compaction of entered bits then a 16-bit shift by
+R4b hold-back merge                    compaction of entered bits then a 15-bit shift by
                                        ``hold_n``: ~12 levels
 R5 CRC over 0..8 bits                  parallel XOR matrices (6 levels) + 9:1 select
 T7 stuffing                            8-step ones-run chain, then a 10-bit result

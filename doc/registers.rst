@@ -57,21 +57,30 @@ Offset   Name              Type  Fields
 0x034    ``EQ_SIZE``       RW    [3:0] log2 of entries, 4..15
 0x038    ``EQ_PROD``       RO    [15:0] producer count (free running)
 0x03C    ``EQ_CONS``       RW    [15:0] consumer count, written by software
-0x040    ``EQ_LOST``       RO    [15:0] events not written because the queue was full
-                                 (saturating); cleared when the OVERFLOW event
-                                 carrying it is written
-0x044    ``IRQ_STATUS``    W1C   [0] ``EV`` coalesced events, [1] ``OVERFLOW``,
-                                 [2] ``BUS_ERR``, [3] ``LOA``
+0x040    ``EQ_LOST``       RO    [15:0] events not written (queue or staging full,
+                                 or the write got ERR), saturating; reduced by N
+                                 when an OVERFLOW event carrying N is written
+0x044    ``IRQ_STATUS``    W1C   [0] ``EV`` coalesced events (a level, read-only:
+                                 see below), [1] ``OVERFLOW``, [2] ``BUS_ERR``,
+                                 [3] ``LOA`` (sticky, write 1 to clear)
 0x048    ``IRQ_ENABLE``    RW    same bits as ``IRQ_STATUS`` (reset 0)
 0x04C    ``COAL_COUNT``    RW    [15:0] events per interrupt (0 acts as 1)
 0x050    ``COAL_TIME``     RW    [15:0] microseconds from the first unacknowledged
                                  event to the interrupt (0 = count only)
 =======  ================  ====  =====================================================
 
-Event queue indices: an entry is written at ``EQ_BASE + 4*(EQ_PROD mod 2^EQ_SIZE)``;
-the queue is full when ``EQ_PROD - EQ_CONS == 2^EQ_SIZE`` (16-bit arithmetic).
-Change ``EQ_BASE``/``EQ_SIZE`` only while ``CTRL.ENABLE`` = 0 and
-``EQ_PROD == EQ_CONS``.
+Event queue indices: entry k is written at ``EQ_BASE + 4*(k mod 2^EQ_SIZE)``;
+``EQ_PROD`` counts entries whose write has been acknowledged, in order; the
+queue is full when the entries allocated minus ``EQ_CONS`` equal
+``2^EQ_SIZE`` (16-bit arithmetic). Writing ``EQ_BASE`` or ``EQ_SIZE`` sets the
+producer, the allocation count and ``EQ_CONS`` to 0; do it while
+``CTRL.ENABLE`` = 0.
+
+``IRQ_STATUS.EV`` is 1 while ``EQ_PROD - EQ_CONS >= COAL_COUNT``, or while
+``EQ_PROD != EQ_CONS`` and the coalescing timer has reached ``COAL_TIME``; the
+timer runs while the queue is not empty and restarts when ``EQ_CONS`` is
+written. Writing ``EQ_CONS`` is therefore the acknowledge of ``EV``.
+``irq_o`` is the OR of ``IRQ_STATUS & IRQ_ENABLE``.
 
 Map entry
 ---------
@@ -98,8 +107,9 @@ Offset   Name             Fields
 =======  ===============  ==============================================================
 +0x00    ``RX_CFG``       [0] ``FCS32``, [1] ``FRAME_EV`` post FRAME_DONE per frame,
                           [29:16] ``MAX_LEN`` octets including FCS (0 = 16,383)
-+0x04    ``RX_POOL``      [9:0] ``BASE`` unit, [20:10] ``UNITS`` 1..1,024,
-                          [26:22] ``THRESH`` words 1..16 (0 = min(16, 2*UNITS))
++0x04    ``RX_POOL``      [9:0] ``BASE`` unit, [20:10] ``UNITS`` 0..1,024 (0 = no
+                          region: every frame is LOST), [26:22] ``THRESH`` words
+                          1..16 (0 = min(16, ``UNITS``))
 +0x08    ``RX_RING``      [31:3] ring address (8-byte aligned)
 +0x0C    ``RX_RING_SZ``   [3:0] log2 of descriptors, 1..12
 +0x10    ``TX_CFG``       [0] ``FCS32``, [1] ``FRAME_EV``, [2] ``IDLE_ONES`` (0 flags,
@@ -119,9 +129,11 @@ Channel DMA status (``0x50000 + 16*c``, RO)
 =======  ===============  ===============================================================
 Offset   Name             Fields
 =======  ===============  ===============================================================
-+0x0     ``RX_DSTAT``     [11:0] ``HEAD`` next descriptor index, [16] ``PARKED``,
-                          [17] ``BUS_ERR``, [18] ``RUN``
++0x0     ``RX_DSTAT``     [11:0] ``HEAD`` next descriptor index to fetch, [16]
+                          ``PARKED`` (ring empty), [17] ``BUS_ERR`` (stopped until
+                          reset)
 +0x4     ``TX_DSTAT``     as ``RX_DSTAT``
++0x8     ``TX_TAIL``      [11:0] next descriptor index to return (sent frames)
 =======  ===============  ===============================================================
 
 Receive descriptor (8 bytes, ring of 2^``RX_RING_SZ``)
@@ -133,7 +145,8 @@ Word     Bits     Field       Meaning
 0        [31:2]   ``ADDR``    buffer address (4-byte aligned); [1:0] ignored
 1        [13:0]   ``SIZE``    host: buffer size in bytes, a multiple of 4 ([1:0] ignored);
                               data are written as whole words, the pad bytes of the
-                              last word are zero
+                              last word are zero; octets beyond ``SIZE`` are dropped and
+                              the status says ``LENGTH`` = ``SIZE``, ``LEN_VIOL``
 1        [31]     ``OWN``     host sets 1 to give the buffer; hardware writes 0
 =======  =======  ==========  ===============================================================
 
@@ -161,9 +174,12 @@ Word     Bits     Field       Meaning
 =======  =======  ==========  ===============================================================
 0        [31:2]   ``ADDR``    frame address (4-byte aligned)
 1        [13:0]   ``LENGTH``  frame octets without FCS, 1..16,383
-1        [31]     ``OWN``     host sets 1; hardware writes 0 when every octet has been
-                              read into the pool (the frame may still be on its way to
-                              the line)
+1        [31]     ``OWN``     host sets 1; hardware writes 0 (only byte 3 of word 1,
+                              ``SEL`` = 4'b1000, bits [30:24] = 0) when the frame has
+                              been sent, or aborted by underrun or an abort command.
+                              Descriptors return in ring order. After a stop or abort,
+                              descriptors still owned were not sent and are sent after
+                              the next start; after a reset the ring starts again at 0
 =======  =======  ==========  ===============================================================
 
 Event entry (4 bytes)
@@ -186,10 +202,12 @@ Type   Name              ``INFO``
 1      ``FRAME_DONE``    [11:0] ring index of the descriptor written, [15] receive error
                          summary (status ``ERR``)
 2      ``RING_EMPTY``    0: the head descriptor was not owned; the channel waits for kick
-3      ``UNDERRUN``      0 (transmit): a frame was aborted on the line
+3      ``UNDERRUN``      [7:0] the frame's number in the channel's sent count (transmit):
+                         the frame was aborted on the line
 4      ``LOST``          0 (receive): a frame found no pool space for its status
 5      ``BUS_ERR``       [1:0] 0 data, 1 descriptor read, 2 status or write-back
-6      ``CMD_DONE``      [2:0] ``OP``
+6      ``CMD_DONE``      [2:0] ``OP``; posted when the command's effect is complete
+                         (``architecture.rst``, Registers and events)
 7      ``MAP_SWAPPED``   0; ``CHAN`` = highway, ``DIR`` = map direction
 8      ``LOA``           [0] 1 loss of alignment declared, 0 alignment recovered
 9      ``CLK_LOSS``      [0] 1 no words for 12.8 us, 0 words again

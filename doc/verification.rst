@@ -69,8 +69,8 @@ Module based, with tasks; each has one driving process.
   map, swap, give and refill descriptors, kick, read and acknowledge events,
   commands); checks ERR where the register map requires it.
 - ``mdh_wb_mem_bfm``: host memory as a pipelined slave: STALL with a set
-  probability (0.5 for the targets), random acknowledge latency, several
-  requests outstanding, ERR at chosen addresses or beat numbers, and a
+  probability (0.5 for the targets), acknowledge latency uniform in a set range
+  (1 to 3 cycles for the targets), several requests outstanding, ERR at chosen addresses or beat numbers, and a
   protocol checker of the master (STB only within CYC; a stalled request held;
   one ACK or ERR per accepted request, in order; nothing without an outstanding
   request).
@@ -110,13 +110,17 @@ Test                        What it shows                                       
                             flight, back to back
 ``map_swap``                100 map changes on random highways while traffic runs;          hitless swap
                             unchanged channels lose nothing
-``fp_faults``               missing, early, late pulses: LOA after three, recovery          frame-pulse check
+``fp_faults``               missing, early, late pulses: LOA after three bad frames,        frame-pulse check
+                            recovery; a stopped bit clock (CLK_LOSS, frames aborted)
 ``evq``                     queue full, OVERFLOW event with count, coalescing by count      events
                             and by time
 ``reset_traffic``           reset in mid-traffic from random state, then normal traffic     reset
 ``random_<seed>``           random maps, settings and frames on fixed seeds                 regression
 ``fullload`` (line-card)    2,048 slots, back-to-back 32..1,500 octets, 20 ms, stall        targets
-                            0.5, 100 map changes; and the 32-octet variant
+                            0.5, 100 map changes; the 464-channel map of the sizing rule
+                            and the 1,024 x 2-slot map
+``fullload_bunch``          1,024 two-slot channels closing and ending frames in the        worst latency
+                            same 125 us; and the 32-octet-only load
 ==========================  ==============================================================  ============================
 
 Targets measured by ``fullload`` and quoted in the README: overrun, underrun and

@@ -1,0 +1,100 @@
+Design review record
+====================
+
+The plan (``architecture.rst``, ``registers.rst``, ``verification.rst``, first
+draft) was given, with the requirements and nothing else, to three reviewers
+who had no part in it: one on the highway interface, map and receive engine,
+one on the buffer manager, DMA, master, commands and events, one on the budgets,
+the transmit engine and timing. Each reported only faults shown by a worked
+case. Duplicates are merged below. Severity: H data corruption, hang or a
+requirement missed; M wrong status or event, a budget wrong but met, or an
+ambiguity that would make the RTL and the model disagree; L clarity.
+
+=====  =================================================  ===  =================================================  ======================
+#      Failing case                                       Sev  Fix in the plan                                    Covered by
+=====  =================================================  ===  =================================================  ======================
+1      RX burst planned from ``wp - rp`` ends early at a  H    service = one transaction; its completion returns  ``rx_one``,
+       status word; state already advanced by the plan,        through D0 with the true counts; state written     ``shared_flags``
+       status never written                                    only at completion
+2      Mirrors written at plan time run ahead of the      H    mirror written only after the data are in place    ``loopback``,
+       data (tx engine sends words not yet landed; rx          (tx per landed word, rx at completion)             ``fullload``
+       engine overwrites unread words)
+3      Same-cycle read and write of a mirror address      H    wrapper bypass on the mirror RAMs                  RAM collision model
+       returns an undefined value (macro)                                                                         (behavioural body)
+4      Edge-triggered thresholds and "done, not dirty"    H    level requests per word while above THRESH; DMA    ``superchan``,
+       strand data above the threshold; frame end never        ``done(more)`` re-pushes while work remains        ``fullload``
+       delivered, 1,500-octet frame overruns
+5      Park clears ``queued`` while the channel is still  H    park leaves ``queued``; a popped parked channel    ``ring_empty``,
+       in the FIFO: a kick pushes it twice, two services       is dropped at D1 and ``queued`` cleared there;     ``cmd``
+       race on the state RAM                                   kick never clears an error park
+6      Kick while queued is lost; descriptor read         M    kick while queued sets ``dirty``; a ring-empty     ``ring_empty``
+       returns the old OWN = 0, channel parks for good         park with ``dirty`` re-fetches
+7      Request FIFO push port over-subscribed (engine,    H    engine first; DMA and executor each hold one       assertion: request
+       DMA re-push, commands); a re-push is dropped            entry and stall while it is full                   FIFO holds a channel
+                                                                                                                  once; ``fullload``
+8      Channel reset waits only for outstanding beats;    H    reset sets ``error`` (cancels every queued entry   ``cmd``,
+       queued burst, fenced status and event of the            of the channel), waits for its service to end,     ``reset_traffic``
+       channel land after CMD_DONE on a re-armed ring          then clears; engine and DMA steps ordered
+9      Reset leaves stale pointer in a mirror; engine     H    executor orders quiesce, engine reset, DMA clear;  ``cmd``
+       sees a full region after restart                        only reset makes the executor wait (bounded)
+10     ERR: cancelling by tag order kills another         H    per-channel ``error`` bit checked at every issue;  ``bus_err``
+       channel's status; a good status written over            never by tag order; failed transaction retires;
+       unwritten data; failed burst never retires              every entry has a tag
+11     Executor blocking on a long stop (94 ms on a       H    commands are non-blocking chains; only reset      ``cmd``
+       two-slot channel) stalls every command                  waits, for at most four transactions
+12     TX stop/abort drop frames already reported as      M    TX descriptors return when sent; stop sends the    ``cmd``
+       done; software cannot tell what was sent                pool, abort drops it and rewinds head to tail
+13     Truncation at descriptor SIZE has no owner         M    DMA reads words beyond SIZE out without writing,   ``abort_nonoctet``
+                                                               patches status (LENGTH = SIZE, LEN_VIOL, ERR)
+14     Last-word SEL specified two ways                   M    whole words, pad bytes zeroed by the engine        ``rx_one``
+15     Event queue: no interrupt when full with a large   M    OVERFLOW at first drop; EQ_LOST reduced by N;      ``evq``
+       COAL_COUNT; EQ_LOST cleared loses drops; ERR on         ERR leaves a counted hole; indices cleared on
+       an event write undefined; stale phase after             reconfiguration
+       reconfiguration
+16     Coalescing: event after the acknowledge never      M    EV is a level from ``prod - cons`` and a timer     ``evq``
+       signalled                                               restarted by writing EQ_CONS
+17     Event writer one write at a time; staging FIFO     M    several event writes outstanding; prod advances    ``fullload_bunch``
+       overflows in a burst of frame ends                      in order on acknowledges
+18     CLK_LOSS watchdog shorter than one word time in    H    ``ClkLossCycles`` per configuration, more than     ``fp_faults`` (minimal)
+       minimal: 128 k events/s                                 four word times
+19     Frame-pulse check counts events: one slip gives    M    one bad flag per frame, judged at count 0          ``fp_faults``
+       two errors, glitches give LOA in one frame
+20     TX stale byte after a new alignment shifts the     H    discard until requests = bytes on any counter      ``fp_faults``
+       whole highway by a slot                                 jump; ALIGNED only at zero
+21     Line down: no TX requests, swaps and frames hang;  M    TX requests follow the flywheel while not          ``fp_faults``,
+       open RX frames fed misaligned bytes after clock         aligned; CLK_LOSS forces HUNT (0xFF words)         ``map_swap``
+       returns
+22     Field groups and token stages unspecified: a       M    group table; each token writes each group in its   ``cmd``, R-engine
+       byte behind a reset sees ``ones`` = 6 and opens a       owner stage                                        unit test
+       frame the model drops
+23     Aborted frames: stored length and status bits      M    frame exists from its first committed bit; table   ``abort_nonoctet``
+       undefined; silent or reported unclear                   of results per case
+24     Flag after a saturated ones run ambiguous          M    flag iff ``ones`` == 6                             ``stuff_runs``
+25     LOST specified two ways (count vs none)            M    one LOST event per frame, INFO 0, no counter       ``ring_empty``
+26     Power-up state inconsistent (HUNT vs STOPPED),     M    sweep and reset leave STOPPED; UNITS = 0 means no  ``reset_traffic``
+       mirrors not swept, UNITS = 0 undefined                  region; sweep clears the mirrors
+27     Closing-flag latency omitted the descriptor        H    next descriptor prefetched during the frame;       ``fullload_bunch``
+       fetch and bunched transmit ends: 215 to 311 us          bound recomputed with both directions bunched:
+                                                               about 200 us
+28     Occupancy: drain tails miscounted (4.6 %, not      H    budget recomputed per transaction with the stated  ``fullload`` (both
+       1.5 %); isolated transactions not counted; CYC          acknowledge latency; CYC high only while a beat    maps)
+       held for waiting fences                                 is offered or outstanding; 32-octet-only load
+                                                               stated as over the limit (not a target)
+29     A wide channel cannot get 8 bytes per slot when    H    sizing rule stated (one unit per two slots); the   ``fullload`` (464-channel
+       1,024 channels share 1,024 units                        target maps obey it                                map)
+30     DMA state RAM single-port but read and written     M    one access per cycle, completion first; at most    ``fullload``
+       each cycle; two services of one channel                 one service per channel in flight
+31     TX prefetch budget omitted token grant, interlock  M    tokens only in free T0 cycles; load from the FIFO  assertion: no TXF
+       and registered grant (34 of 36 cycles)                  at the bit-0 edge: 976 ns deadline, 147 ns margin  underflow while aligned
+32     RAM timing: 4,096-deep macros 9.2 ns, 2P 7.7 ns,   M    table corrected; enables from flops                synthesis (make synth)
+       1 ns enable setup
+33     Header symbol of 0 bits breaks the accumulator     L    header taken while FCS or flags are sent           ``shared_flags``
+       bound
+34     MIN_FLAGS undefined in all-ones idle               L    at least MIN_FLAGS flags after ones                ``tx_one``
+35     Map copy time 256 accesses, not "under 2 us";      L    corrected; THRESH added to the config widths;      none needed
+       config widths; hold-back after a shared zero;           wording fixed
+       SEL on reads
+=====  =================================================  ===  =================================================  ======================
+
+All fixes are in the current plan. The tests named are in ``verification.rst``;
+none has run yet (no RTL).
