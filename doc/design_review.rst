@@ -40,7 +40,7 @@ ambiguity that would make the RTL and the model disagree; L clarity.
 10     ERR: cancelling by tag order kills another         H    per-channel ``error`` bit checked at every issue;  ``bus_err``
        channel's status; a good status written over            never by tag order; failed transaction retires;
        unwritten data; failed burst never retires              every entry has a tag
-11     Executor blocking on a long stop (94 ms on a       H    non-blocking command chains; only reset           ``cmd``
+11     Executor blocking on a long stop (94 ms on a       H    non-blocking command chains; only reset            ``cmd``
        two-slot channel) stalls every command                  waits, for at most four transactions
 12     TX stop/abort drop frames already reported as      M    TX descriptors return when sent; stop sends the    ``cmd``
        done; software cannot tell what was sent                pool, abort drops it and rewinds head to tail
