@@ -78,6 +78,67 @@ Module based, with tasks; each has one driving process.
   closing flag on the line (from the stimulus) to the acknowledge of its status
   write; overrun, underrun and lost frame counts; map changes per highway.
 
+Files between the model and the harness
+---------------------------------------
+
+All files are text, one item per line, ``#`` starts a comment. ``<case>`` is a
+directory ``build/<config>/<case>/``.
+
+``stim/hwy<h>.hex``
+   The receive line of highway h: one byte per timeslot in line order (frame 0
+   slot 0, slot 1, ...), two hex digits, bit 0 = first bit on the line. The
+   framer repeats the last frame's bytes as 0xFF once the file ends.
+
+``stim/prog.txt``
+   The host program, executed in order by ``tb_mdh_top`` through the Wishbone
+   host BFM, each line one of:
+
+   - ``W <addr> <data>``: register write (hex), expects ACK;
+   - ``WE <addr> <data>``: register write that must be answered with ERR;
+   - ``R <addr> <data> <mask>``: register read, compare under mask;
+   - ``M <addr> <data>``: host memory word preload (hex, byte address);
+   - ``F <h> <n>``: wait until highway h has sent frame pulse number n;
+   - ``T <us>``: wait the given microseconds;
+   - ``Q <n>``: wait until n events have been written to the event queue;
+   - ``E``: end of program (the harness then drains for ``drain_us`` and
+     dumps).
+
+``stim/plusargs.txt``
+   Plusargs for the run: ``+stall=<p>``, ``+ack_min=<n>``, ``+ack_max=<n>``,
+   ``+err_addr=<hex>`` (repeatable), ``+ppm<h>=<n>``, ``+phase<h>=<ns>``,
+   ``+fp_fault<h>=<frame>:<missing|early|late>``, ``+loopback=1``,
+   ``+drain_us=<n>``, ``+seed=<n>``, ``+eq_base=<hex>``, ``+eq_size=<log2>``,
+   ``+ring<c>r=<hex>:<log2>`` and ``+ring<c>t=<hex>:<log2>`` (ring addresses the
+   harness reads back).
+
+``expect/rx_ch<c>.txt`` and ``out/rx_ch<c>.txt``
+   One line per receive descriptor that the block has returned (``OWN`` = 0),
+   in ring order: ``<index> <status word hex> <data hex>`` where the data are
+   the first ``LENGTH`` octets of the buffer.
+
+``expect/tx_ch<c>.txt`` and ``out/tx_ch<c>.txt``
+   One line per frame: ``<octets hex>`` (payload without FCS). ``out`` comes
+   from decoding the captured lines with the map; the decoder also prints any
+   violation (bad FCS, stuffing, fewer than ``MIN_FLAGS`` flags) as
+   ``ERROR ...`` lines.
+
+``out/txline_hwy<h>.hex``
+   Captured transmit line of highway h, the same format as ``stim``, from the
+   first frame pulse on.
+
+``expect/events.txt`` and ``out/events.txt``
+   One line per event entry: ``<type> <dir> <chan> <info hex>``; compared as a
+   multiset per channel and type, in order within a channel and type.
+
+``out/figures.txt``
+   ``key value`` lines: ``busy_pct``, ``cycles``, ``busy_cycles``,
+   ``lat_max_us``, ``lat_frames``, ``overrun``, ``underrun``, ``lost``,
+   ``map_changes``, ``stall_ratio``, ``tx_ufl``.
+
+Comparison prints ``PASS <case>`` or ``FAIL <case>: channel <c> frame <n>
+byte <k>: expected <x> got <y>`` (or the count mismatch), and the runner ends
+with ``N passed, N failed``.
+
 Tests
 -----
 
