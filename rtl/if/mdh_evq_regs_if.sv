@@ -1,0 +1,25 @@
+// Event-queue registers between the slave (mdh_regs) and the event unit (mdh_evq).
+interface mdh_evq_regs_if;
+  logic [31:2] eq_base;
+  logic [ 3:0] eq_size;  // log2 of entries
+  logic [15:0] eq_cons;
+  logic        eq_cfg_wr;  // EQ_BASE or EQ_SIZE written: clear the indices
+  logic        eq_cons_wr;  // EQ_CONS written: restart the coalescing timer
+  logic [15:0] coal_count;
+  logic [15:0] coal_time;
+  logic [ 3:0] irq_enable;
+  logic [ 3:0] irq_w1c;  // pulse: IRQ_STATUS bits written with 1
+  logic [15:0] eq_prod;
+  logic [15:0] eq_lost;
+  logic [ 3:0] irq_status;
+  modport regs(
+      output eq_base, eq_size, eq_cons, eq_cfg_wr, eq_cons_wr, coal_count, coal_time,
+               irq_enable, irq_w1c,
+      input eq_prod, eq_lost, irq_status
+  );
+  modport evq(
+      input eq_base, eq_size, eq_cons, eq_cfg_wr, eq_cons_wr, coal_count, coal_time,
+              irq_enable, irq_w1c,
+      output eq_prod, eq_lost, irq_status
+  );
+endinterface

@@ -1,0 +1,217 @@
+// Meander-HDLC shared types and constants; sizes come from mdh_cfg_pkg.
+// Field positions follow doc/registers.rst.
+package mdh_pkg;
+  import mdh_cfg_pkg::*;
+
+  ////// Sizes //////
+  localparam int unsigned ChanW = $clog2(NumChannels);
+  localparam int unsigned HwyW = (NumHighways > 1) ? $clog2(NumHighways) : 1;
+  localparam int unsigned SlotW = $clog2(NumSlots);
+  localparam int unsigned GroupW = SlotW - 2;  // four slots per receive word
+  localparam int unsigned MapAddrW = 1 + HwyW + SlotW;  // {bank, highway, slot}
+  localparam int unsigned PoolWords = PoolBytes / 4;
+  localparam int unsigned PoolAddrW = $clog2(PoolWords);
+  localparam int unsigned PoolUnits = PoolBytes / 16;
+  localparam int unsigned UnitW = $clog2(PoolUnits);
+  localparam int unsigned RegionWordW = 12;  // word index inside a region (<= 4,096 words)
+  localparam int unsigned LenW = 14;  // octet counts and lengths
+  localparam int unsigned RingIdxW = 12;  // up to 4,096 descriptors
+  localparam int unsigned TagW = 6;  // wbm sequence tags (wrap-safe for 4 outstanding + queues)
+  localparam int unsigned RegChanW = 10;  // CHAN fields in registers and events
+
+  ////// Highway interface //////
+  typedef struct packed {
+    logic [GroupW-1:0] group;
+    logic              frame_start;  // group 0 of a frame
+    logic              aligned;
+    logic [3:0][7:0]   bytes;        // bytes[i] = slot 4*group+i, bit 0 first on the line
+  } rx_word_t;
+
+  typedef struct packed {
+    logic [SlotW-1:0] slot;
+    logic             frame_start;
+  } tx_req_t;
+
+  ////// Timeslot map //////
+  typedef struct packed {
+    logic             en;
+    logic [7:0]       mask;
+    logic [ChanW-1:0] chan;
+  } map_entry_t;
+
+  ////// Commands //////
+  typedef enum logic [2:0] {
+    CmdNone  = 3'd0,
+    CmdStart = 3'd1,
+    CmdStop  = 3'd2,
+    CmdAbort = 3'd3,
+    CmdReset = 3'd4,
+    CmdKick  = 3'd5
+  } cmd_op_e;
+
+  typedef struct packed {
+    cmd_op_e          op;
+    logic             dir;   // 0 receive, 1 transmit
+    logic [ChanW-1:0] chan;
+  } cmd_t;
+
+  ////// DMA commands (from the command executor) //////
+  typedef enum logic [2:0] {
+    DmaStart   = 3'd1,  // unpark and push
+    DmaStop    = 3'd2,  // receive: report when the engine stopped and all is delivered;
+                        // transmit: stop fetching new descriptors
+    DmaQuiesce = 3'd3,  // park, cancel queued work, wait for the service in flight
+    DmaClear   = 3'd4,  // rewrite the channel's state and its mirror, clear request bits
+    DmaKick    = 3'd5,  // descriptors were given
+    DmaAbort   = 3'd6   // transmit: after the engine dropped its pool, rewind head to tail
+  } dma_op_e;
+
+  typedef struct packed {
+    dma_op_e          op;
+    logic             dir;
+    logic [ChanW-1:0] chan;
+  } dma_cmd_t;
+
+  ////// Events //////
+  typedef enum logic [3:0] {
+    EvFrameDone  = 4'd1,
+    EvRingEmpty  = 4'd2,
+    EvUnderrun   = 4'd3,
+    EvLost       = 4'd4,
+    EvBusErr     = 4'd5,
+    EvCmdDone    = 4'd6,
+    EvMapSwapped = 4'd7,
+    EvLoa        = 4'd8,
+    EvClkLoss    = 4'd9,
+    EvTxfUfl     = 4'd10,
+    EvOverflow   = 4'd11
+  } ev_type_e;
+
+  typedef struct packed {
+    ev_type_e            ev_type;
+    logic                dir;
+    logic [RegChanW-1:0] chan;       // channel, or highway for highway events
+    logic [15:0]         info;
+    logic                fenced;     // write only after tag fence_tag has completed
+    logic [TagW-1:0]     fence_tag;
+  } event_t;
+
+  // Event entry in host memory.
+  localparam int unsigned EvPhaseBit = 31;
+
+  ////// Receive status word (descriptor word 1 and pool status word) //////
+  localparam int unsigned StFcsErr = 16;
+  localparam int unsigned StAbort = 17;
+  localparam int unsigned StNonOctet = 18;
+  localparam int unsigned StLenViol = 19;
+  localparam int unsigned StOverrun = 20;
+  localparam int unsigned StErr = 30;
+  localparam int unsigned StOwn = 31;
+
+  ////// Per-channel configuration //////
+  typedef struct packed {
+    logic             fcs32;
+    logic [LenW-1:0]  max_len;     // 0 = 16,383
+    logic [UnitW-1:0] pool_base;
+    logic [UnitW:0]   pool_units;  // 0 = no region
+    logic [4:0]       thresh;      // words; 0 = min(16, units)
+  } rx_cfg_t;
+
+  typedef struct packed {
+    logic             fcs32;
+    logic             idle_ones;
+    logic [3:0]       min_flags;   // 0 acts as 1
+    logic [UnitW-1:0] pool_base;
+    logic [UnitW:0]   pool_units;
+    logic [4:0]       thresh;
+  } tx_cfg_t;
+
+  typedef struct packed {
+    logic [31:3]      ring_base;
+    logic [3:0]       ring_log2;
+    logic             frame_ev;
+    logic [UnitW-1:0] pool_base;
+    logic [UnitW:0]   pool_units;
+    logic [4:0]       thresh;
+  } dma_cfg_t;
+
+  ////// Receive context, by field group (doc/architecture.rst, Receive engine) //////
+  typedef enum logic [1:0] {
+    RxStopped = 2'd0,
+    RxHunt    = 2'd1,
+    RxOpen    = 2'd2
+  } rx_state_e;
+
+  typedef struct packed {logic [2:0] ones;} rx_k_t;
+
+  typedef struct packed {
+    rx_state_e  state;
+    logic [6:0] hold;      // newest bit in bit 0
+    logic [2:0] hold_n;
+    logic       stop_req;
+  } rx_l_t;
+
+  typedef struct packed {
+    logic [6:0]             octet;
+    logic [2:0]             octet_n;
+    logic [31:0]            crc;
+    logic [LenW-1:0]        len;
+    logic                   ovr;
+    logic                   lv;
+    logic [RegionWordW+1:0] wp;       // word [13:2], byte [1:0]
+  } rx_p_t;
+
+  typedef struct packed {
+    rx_k_t k;
+    rx_l_t l;
+    rx_p_t p;
+  } rx_ctx_t;
+
+  ////// Pointer mirrors //////
+  typedef struct packed {
+    logic                   stopped;
+    logic [RegionWordW-1:0] wp;       // next word to be completed
+  } rx_wp_mirror_t;
+
+  typedef struct packed {logic [RegionWordW-1:0] rp;} rx_rp_mirror_t;
+
+  typedef struct packed {logic [RegionWordW-1:0] wp;} tx_wp_mirror_t;
+
+  typedef struct packed {
+    logic                   stopped;
+    logic [7:0]             sent;
+    logic [RegionWordW+1:0] rp;       // byte pointer
+  } tx_rp_mirror_t;
+
+  ////// Service requests //////
+  typedef enum logic [2:0] {
+    SvcDone     = 3'd0,  // service ended, nothing left
+    SvcDoneMore = 3'd1,  // service ended, work remains: push again
+    SvcPark     = 3'd2,  // ring empty: wait for a kick
+    SvcError    = 3'd3,  // bus error: wait for reset
+    SvcUnpark   = 3'd4,  // kick or start
+    SvcClear    = 3'd5   // reset, once the channel is quiet
+  } svc_op_e;
+
+  ////// FCS //////
+  localparam logic [15:0] Fcs16Good = 16'hF0B8;
+  localparam logic [31:0] Fcs32Good = 32'hDEBB20E3;
+
+  // Reflected CRC over the low n bits of data (bit 0 first), 0 <= n <= 8.
+  function automatic logic [31:0] crc_update(logic [31:0] crc, logic [7:0] data, logic [3:0] n,
+                                             logic fcs32);
+    logic [31:0] c;
+    c = crc;
+    for (int i = 0; i < 8; i++) begin
+      if (i < int'(n)) begin
+        if (fcs32) begin
+          c = (c[0] ^ data[i]) ? ((c >> 1) ^ 32'hEDB88320) : (c >> 1);
+        end else begin
+          c[15:0]  = (c[0] ^ data[i]) ? ((c[15:0] >> 1) ^ 16'h8408) : (c[15:0] >> 1);
+          c[31:16] = '0;
+        end
+      end
+    end
+    return c;
+  endfunction
+endpackage
