@@ -111,6 +111,7 @@ package mdh_pkg;
   ////// Per-channel configuration //////
   typedef struct packed {
     logic             fcs32;
+    logic             frame_ev;    // kept for read-back; the DMA acts on its own copy
     logic [LenW-1:0]  max_len;     // 0 = 16,383
     logic [UnitW-1:0] pool_base;
     logic [UnitW:0]   pool_units;  // 0 = no region
@@ -214,4 +215,125 @@ package mdh_pkg;
     end
     return c;
   endfunction
+  ////// Buffer manager and DMA internals (doc/architecture.rst, DMA engine) //////
+  localparam int unsigned SvcIdxW = 2;  // 4-entry service table
+  localparam int unsigned SvcEntries = 4;
+  localparam int unsigned BeatW = 5;  // 0..16 words per transaction
+  localparam int unsigned MaxBurst = 16;
+  localparam int unsigned SeqW = TagW - 1;  // tag = {fenced space, sequence}
+  localparam int unsigned RegionW = RegionWordW + 1;  // region size in words, 0..4,096
+  localparam int unsigned TxBufDepth = 32;  // transmit response buffer
+  localparam int unsigned TxCreditW = $clog2(TxBufDepth) + 1;
+
+  // Receive DMA state per channel (state RAM word; all zero = no descriptor).
+  typedef struct packed {
+    logic                   cur_valid;
+    logic [31:2]            cur_addr;     // buffer start
+    logic [RegionWordW-1:0] cur_size_w;   // SIZE in words
+    logic [RegionWordW-1:0] cur_written;  // words written to the buffer
+    logic                   nxt_valid;
+    logic [31:2]            nxt_addr;
+    logic [RegionWordW-1:0] nxt_size_w;
+    logic [RingIdxW-1:0]    head;         // next descriptor index to fetch
+    logic                   failed;       // the last fetch found OWN = 0
+    logic                   parked;       // ... with no current descriptor: wait for a kick
+    logic [RegionWordW-1:0] rp;           // next pool word to move
+  } dma_rx_state_t;
+
+  // Transmit DMA state per channel.
+  typedef struct packed {
+    logic                   cur_valid;
+    logic                   cur_hdr;    // header word written into the pool
+    logic [31:2]            cur_addr;   // next frame word to read
+    logic [LenW-1:0]        cur_cnt;    // octets before the header, words left after it
+    logic                   nxt_valid;
+    logic [31:2]            nxt_addr;
+    logic [LenW-1:0]        nxt_len;
+    logic [RingIdxW-1:0]    fetched;    // descriptors fetched (head = fetched mod ring)
+    logic [RingIdxW-1:0]    returned;   // descriptors written back (tail; wb = [7:0])
+    logic                   failed;
+    logic                   parked;
+    logic [RegionWordW-1:0] pwp;        // next pool word to fill (planned write pointer)
+  } dma_tx_state_t;
+
+  localparam int unsigned DmaStateW = ($bits(dma_rx_state_t) > $bits(dma_tx_state_t)) ?
+      $bits(dma_rx_state_t) : $bits(dma_tx_state_t);
+  localparam int unsigned DmaMirW = ($bits(rx_wp_mirror_t) > $bits(tx_rp_mirror_t)) ?
+      $bits(rx_wp_mirror_t) : $bits(tx_rp_mirror_t);
+
+  // What one service does (the plan made in D3).
+  typedef enum logic [2:0] {
+    PlDone   = 3'd0,  // nothing to do
+    PlPark   = 3'd1,  // ring empty and no kick since
+    PlFetch  = 3'd2,  // 2-beat descriptor read at the head
+    PlData   = 3'd3,  // receive: pool words to the buffer; transmit: frame words to the pool
+    PlWb     = 3'd4,  // transmit: write back the descriptor at the tail
+    PlRewind = 3'd5   // transmit abort: head := tail
+  } plan_kind_e;
+
+  typedef struct packed {
+    plan_kind_e             kind;
+    logic                   skip;   // receive: read words out without bus writes
+    logic                   hdr;    // transmit: header word first
+    logic                   retry;  // transmit: done, but only for lack of buffer places
+    logic [BeatW-1:0]       n;      // words planned
+    logic [RegionWordW-1:0] avail;  // receive: words below the wp mirror at plan time
+  } dma_plan_t;
+
+  // Master work queue entry: one bus transaction (or pool-only pass).
+  typedef enum logic [2:0] {
+    WkRxData = 3'd0,  // pool words to the bus, ending early at a tagged word
+    WkRxSkip = 3'd1,  // pool words read out, no bus beat
+    WkDesc   = 3'd2,  // 2-beat descriptor read
+    WkTxData = 3'd3,  // read burst into the transmit response buffer
+    WkWrite  = 3'd4   // single-beat write of wdata (descriptor write-back)
+  } wk_kind_e;
+
+  typedef struct packed {
+    wk_kind_e               kind;
+    logic                   dir;
+    logic [ChanW-1:0]       chan;
+    logic [SvcIdxW-1:0]     svc;
+    logic [31:2]            addr;
+    logic [BeatW-1:0]       n;          // beats (pool words for receive)
+    logic [3:0]             sel;
+    logic [31:0]            wdata;
+    logic [PoolAddrW-1:0]   pool_addr;  // receive: first word; transmit: region base
+    logic [RegionWordW-1:0] pool_idx;   // transmit: region index of the first word
+    logic [RegionW-1:0]     pool_size;  // transmit: region words
+    logic                   hdr;        // transmit: header word before the data
+    logic [LenW-1:0]        hdr_len;
+  } wk_entry_t;
+
+  // Fenced single-beat write (status write or event write).
+  typedef struct packed {
+    logic             from_ev;  // event unit's write: result on ev_wr, never cancelled
+    logic             dir;
+    logic [ChanW-1:0] chan;
+    logic [31:2]      addr;
+    logic [3:0]       sel;
+    logic [31:0]      data;
+    logic             dep_valid;
+    logic [TagW-1:0]  dep_tag;
+  } fen_entry_t;
+
+  // Result of one work entry, reported when its last response is in.
+  typedef struct packed {
+    logic [SvcIdxW-1:0] svc;
+    logic               failed;     // a beat got ERR
+    logic               cancelled;  // channel in error at issue
+    logic [BeatW-1:0]   beats;      // bus beats acknowledged
+    logic [BeatW-1:0]   words;      // receive: pool words consumed, status word included
+    logic               st_found;
+    logic [31:0]        st_word;
+  } wk_done_t;
+
+  // Transmit response buffer word.
+  typedef struct packed {
+    logic [ChanW-1:0]       chan;
+    logic [PoolAddrW-1:0]   addr;
+    logic [RegionWordW-1:0] next_idx;  // tx wp mirror value once this word has landed
+    logic                   tag;
+    logic [31:0]            data;
+  } txb_word_t;
 endpackage
