@@ -1,0 +1,492 @@
+// tb_bfm_selftest.sv: self-test of the bus-functional models, no DUT: framer bit period, frame
+// pulses, faults, loopback and files; memory stall ratio, latency and order; both bus checkers.
+`timescale 1ns / 1ps
+module tb_bfm_selftest;
+  import mdh_dv_pkg::*;
+
+  localparam int unsigned SlotsA = 128;  // line-card highway with a clock stop
+  localparam int unsigned SlotsB = 32;  // minimal highway with pulse faults and loopback
+  localparam int unsigned BitsA = 8 * SlotsA;
+  localparam int unsigned BitsB = 8 * SlotsB;
+  localparam real PpmA = 100.0;
+  localparam real PpmB = -250.0;
+  localparam real PhaseA = 40.0;
+  localparam real PhaseB = 3.5;
+  localparam real BitNsA = 125000.0 / BitsA / (1.0 + PpmA * 1.0e-6);
+  localparam real BitNsB = 125000.0 / BitsB / (1.0 + PpmB * 1.0e-6);
+  localparam int unsigned StimFramesA = 8;
+  localparam int unsigned StopFrameA = 6;
+  localparam real StopUsA = 20.0;
+  localparam real EdgeTolNs = 0.002;  // two precision steps
+  localparam int unsigned RunFrames = 10;
+  localparam int unsigned Beats = 20000;
+  localparam real StallP = 0.5;
+  localparam int unsigned AckMin = 1;
+  localparam int unsigned AckMax = 3;
+  localparam logic [19:0] ErrAddr = 20'hFFF00;
+
+  string       dir = "build/bfm_selftest";
+  int unsigned errors = 0;
+  logic        clk;
+  logic        rst_n;
+
+  function automatic void fail(string msg);
+    errors++;
+    if (errors <= 30) $display("%t ERROR selftest: %s", $realtime, msg);
+  endfunction
+
+  initial begin
+    clk = 1'b0;
+    forever #6.25 clk = ~clk;
+  end
+
+  ////// Framers //////
+
+  logic        clk_a;
+  logic        fp_a;
+  logic        rxd_a;
+  logic        txd_a;
+  logic [31:0] frames_a;
+  logic        clk_b;
+  logic        fp_b;
+  logic        rxd_b;
+  logic        txd_b;
+  logic [31:0] frames_b;
+
+  mdh_framer_bfm #(
+    .NumSlots(SlotsA),
+    .HwyIndex(0)
+  ) u_framer_a (
+    .hw_clk_o   (clk_a),
+    .hw_fp_o    (fp_a),
+    .hw_rxd_o   (rxd_a),
+    .hw_txd_i   (txd_a),
+    .frame_cnt_o(frames_a)
+  );
+
+  mdh_framer_bfm #(
+    .NumSlots(SlotsB),
+    .HwyIndex(1)
+  ) u_framer_b (
+    .hw_clk_o   (clk_b),
+    .hw_fp_o    (fp_b),
+    .hw_rxd_o   (rxd_b),
+    .hw_txd_i   (txd_b),
+    .frame_cnt_o(frames_b)
+  );
+
+  byte unsigned    stim_a                 [$];
+  bit              tx_bits_a              [$];  // launched on A, by bit index
+  bit              tx_bits_b              [$];
+  int unsigned     edges_a = 0;
+  int unsigned     edges_b = 0;
+  real             first_a;
+  real             last_a;
+  real             first_b;
+  real             last_b;
+  longint unsigned pulses_a = 0;
+  longint unsigned pulses_b = 0;
+  int unsigned     prbs_a = 32'hACE1;
+  int unsigned     prbs_b = 32'h1234_5678;
+
+  // Stand-in for the block on highway A: samples rxd and fp, launches txd, on the rising edge.
+  always @(posedge clk_a) begin : block_a
+    int unsigned k;
+    int unsigned idx;
+    real         dt;
+    real         expect_dt;
+    bit          exp_rx;
+    k = edges_a;
+    if (k == 0) begin
+      first_a = $realtime;
+    end else begin
+      dt        = $realtime - last_a;
+      expect_dt = BitNsA;
+      if (k == StopFrameA * BitsA) expect_dt = BitNsA + StopUsA * 1000.0;
+      if (dt - expect_dt > EdgeTolNs || expect_dt - dt > EdgeTolNs) begin
+        fail($sformatf("A: bit %0d period %0.4f ns, expected %0.4f", k, dt, expect_dt));
+      end
+    end
+    last_a = $realtime;
+    if (fp_a != (k % BitsA == 0)) fail($sformatf("A: frame pulse %0d at bit %0d", fp_a, k));
+    if (fp_a) pulses_a++;
+    if (frames_a != k / BitsA + 1) begin
+      fail($sformatf("A: frame count %0d at bit %0d", frames_a, k));
+    end
+    idx    = (k / BitsA) * SlotsA + (k % BitsA) / 8;
+    exp_rx = (idx < stim_a.size()) ? stim_a[idx][3'(k%8)] : 1'b1;
+    if (rxd_a != exp_rx) fail($sformatf("A: rxd %0d at bit %0d, file says %0d", rxd_a, k, exp_rx));
+    txd_a <= prbs_a[0];
+    tx_bits_a.push_back(prbs_a[0]);
+    void'(xorshift32(prbs_a));
+    edges_a++;
+  end
+
+  // Highway B in loopback: rxd must repeat the transmit bit of one frame earlier.
+  always @(posedge clk_b) begin : block_b
+    int unsigned k;
+    real         dt;
+    bit          exp_fp;
+    bit          exp_rx;
+    int unsigned pos;
+    int unsigned frame;
+    k     = edges_b;
+    frame = k / BitsB;
+    pos   = k % BitsB;
+    if (k == 0) begin
+      first_b = $realtime;
+    end else begin
+      dt = $realtime - last_b;
+      if (dt - BitNsB > EdgeTolNs || BitNsB - dt > EdgeTolNs) begin
+        fail($sformatf("B: bit %0d period %0.4f ns, expected %0.4f", k, dt, BitNsB));
+      end
+    end
+    last_b = $realtime;
+    // Faults: frame 3 missing, frame 5 one bit early, frame 7 one bit late.
+    exp_fp = (pos == 0 && frame != 3 && frame != 5 && frame != 7) ||
+        (frame == 4 && pos == BitsB - 1) || (frame == 7 && pos == 1);
+    if (fp_b != exp_fp)
+      fail($sformatf("B: frame pulse %0d at frame %0d bit %0d", fp_b, frame, pos));
+    if (fp_b) pulses_b++;
+    exp_rx = (k >= BitsB) ? tx_bits_b[k-BitsB] : 1'b1;
+    if (rxd_b != exp_rx)
+      fail($sformatf("B: looped rxd %0d at bit %0d, expected %0d", rxd_b, k, exp_rx));
+    txd_b <= prbs_b[0];
+    tx_bits_b.push_back(prbs_b[0]);
+    void'(xorshift32(prbs_b));
+    edges_b++;
+  end
+
+  task automatic write_stim_a(string path);
+    int          fd;
+    int unsigned rnd;
+    rnd = 32'h600D_5EED;
+    fd  = $fopen(path, "w");
+    if (fd == 0) $fatal(1, "selftest: cannot write %s", path);
+    $fdisplay(fd, "# highway A, %0d frames", StimFramesA);
+    for (int i = 0; i < StimFramesA * SlotsA; i++) begin
+      stim_a.push_back(8'(xorshift32(rnd)));
+      // Mixed layout: 16 bytes per line, blank-separated, a comment on some lines.
+      $fwrite(fd, "%02x%s", stim_a[i],
+              (i % 16 == 15) ? ((i % 64 == 63) ? "  # row\n" : "\n") : " ");
+    end
+    $fclose(fd);
+  endtask
+
+  task automatic check_framers();
+    int                 fd;
+    int                 c;
+    int unsigned        nbytes;
+    int unsigned        bad;
+    real                mean;
+    logic         [7:0] expect_byte;
+    byte unsigned       got         [$];
+    // Mean bit period over the whole run: the ppm setting, to a small fraction of a ppm.
+    mean = (last_a - first_a - StopUsA * 1000.0) / real'(edges_a - 1);
+    if ((mean - BitNsA) / BitNsA > 1.0e-8 || (BitNsA - mean) / BitNsA > 1.0e-8) begin
+      fail($sformatf("A: mean bit period %0.6f ns, expected %0.6f", mean, BitNsA));
+    end
+    $display("selftest: A mean bit %0.6f ns (%0.3f ppm vs nominal), %0d bits, %0d pulses", mean,
+             (125000.0 / BitsA / mean - 1.0) * 1.0e6, edges_a, pulses_a);
+    mean = (last_b - first_b) / real'(edges_b - 1);
+    if ((mean - BitNsB) / BitNsB > 1.0e-8 || (BitNsB - mean) / BitNsB > 1.0e-8) begin
+      fail($sformatf("B: mean bit period %0.6f ns, expected %0.6f", mean, BitNsB));
+    end
+    $display("selftest: B mean bit %0.6f ns (%0.3f ppm vs nominal), %0d bits, %0d pulses", mean,
+             (125000.0 / BitsB / mean - 1.0) * 1.0e6, edges_b, pulses_b);
+    if (edges_a < RunFrames * BitsA || edges_b < RunFrames * BitsB) fail("framers ran short");
+    // Frame-pulse log: spacing is one frame of the set ppm, plus the clock stop.
+    fd = $fopen({dir, "/out/fp_hwy0.txt"}, "r");
+    begin
+      string line;
+      string toks[$];
+      real   prev;
+      real   t;
+      int    frame;
+      bit    ok;
+      frame = -1;
+      while ($fgets(
+          line, fd
+      ) > 0) begin
+        split_line(line, toks);
+        if (toks.size() != 2) continue;
+        if (dec_value(toks[0], ok) != frame + 1) fail($sformatf("fp log: frame %s", toks[0]));
+        frame++;
+        t = real_value(toks[1], ok);
+        if (frame > 0) begin
+          real expect_dt;
+          expect_dt = BitsA * BitNsA + ((frame == StopFrameA) ? StopUsA * 1000.0 : 0.0);
+          if (t - prev - expect_dt > EdgeTolNs || expect_dt - (t - prev) > EdgeTolNs) begin
+            fail($sformatf(
+                 "fp log: frame %0d spacing %0.3f ns, expected %0.3f", frame, t - prev, expect_dt));
+          end
+        end
+        prev = t;
+      end
+      $fclose(fd);
+      if (frame + 1 < RunFrames) fail($sformatf("fp log has %0d frames", frame + 1));
+    end
+    // Captured transmit line: bit k is the bit launched at rising edge k.
+    fd = $fopen({dir, "/out/txline_hwy0.hex"}, "r");
+    if (fd == 0) begin
+      fail("no txline_hwy0.hex");
+      return;
+    end
+    begin
+      string line;
+      string toks[$];
+      bit    ok;
+      while ($fgets(
+          line, fd
+      ) > 0) begin
+        split_line(line, toks);
+        foreach (toks[i]) got.push_back(8'(hex_value(toks[i], ok)));
+      end
+    end
+    $fclose(fd);
+    nbytes = got.size();
+    bad    = 0;
+    for (int i = 0; i < nbytes; i++) begin
+      for (int b = 0; b < 8; b++) expect_byte[b] = tx_bits_a[8*i+b];
+      if (got[i] != expect_byte) bad++;
+    end
+    if (bad != 0 || nbytes < (RunFrames - 1) * SlotsA) begin
+      fail($sformatf("txline: %0d bytes, %0d differ from the launched bits", nbytes, bad));
+    end
+    $display("selftest: txline %0d bytes match the launched bits", nbytes);
+  endtask
+
+  ////// Host master into a memory: stall ratio, latency, order, ERR //////
+
+  logic        h_cyc;
+  logic        h_stb;
+  logic        h_we;
+  logic [19:0] h_adr;
+  logic [31:0] h_dat_w;
+  logic [ 3:0] h_sel;
+  logic [31:0] h_dat_r;
+  logic        h_ack;
+  logic        h_err;
+  logic        h_stall;
+
+  mdh_wb_host_bfm u_host (
+    .clk_i     (clk),
+    .rst_ni    (rst_n),
+    .wb_cyc_o  (h_cyc),
+    .wb_stb_o  (h_stb),
+    .wb_we_o   (h_we),
+    .wb_adr_o  (h_adr),
+    .wb_dat_o  (h_dat_w),
+    .wb_sel_o  (h_sel),
+    .wb_dat_i  (h_dat_r),
+    .wb_ack_i  (h_ack),
+    .wb_err_i  (h_err),
+    .wb_stall_i(h_stall)
+  );
+
+  mdh_wb_mem_bfm #(
+    .AddrW(20)
+  ) u_mem (
+    .clk_i      (clk),
+    .rst_ni     (rst_n),
+    .wb_cyc_i   (h_cyc),
+    .wb_stb_i   (h_stb),
+    .wb_we_i    (h_we),
+    .wb_adr_i   (h_adr),
+    .wb_dat_i   (h_dat_w),
+    .wb_sel_i   (h_sel),
+    .wb_dat_o   (h_dat_r),
+    .wb_ack_o   (h_ack),
+    .wb_err_o   (h_err),
+    .wb_stall_o (h_stall),
+    .mon_valid_o(),
+    .mon_we_o   (),
+    .mon_adr_o  (),
+    .mon_dat_o  (),
+    .mon_sel_o  (),
+    .mon_err_o  ()
+  );
+
+  // Latency from the accepting edge to the edge that samples the answer.
+  longint unsigned cyc_no = 0;
+  longint unsigned accept_at  [$];
+  int unsigned     lat_hist   [8];
+  always @(posedge clk) begin : latency_mon
+    cyc_no++;
+    if (rst_n && h_stb && !h_stall) accept_at.push_back(cyc_no);
+    if (rst_n && (h_ack || h_err)) begin
+      longint unsigned lat;
+      lat = cyc_no - accept_at.pop_front();
+      lat_hist[(lat>7)?3'd7 : 3'(lat)]++;
+    end
+  end
+
+  function automatic logic [31:0] pattern(int unsigned i);
+    return (i * 32'h0101_0101) ^ 32'hA5C3_0000 ^ (i << 20);
+  endfunction
+
+  task automatic check_memory();
+    int unsigned        ids   [$];
+    int unsigned        id;
+    logic        [31:0] dat;
+    bit                 err;
+    int unsigned        bad;
+    real                ratio;
+    u_mem.configure(StallP, AckMin, AckMax, 11);
+    u_mem.add_err_addr(ErrAddr);
+    for (int unsigned i = 0; i < Beats; i++) begin
+      u_host.post(1'b1, 20'(4 * i), pattern(i), 1'b0, "write", id);
+    end
+    u_host.wait_idle();  // the memory's master rule: WE constant while answers are due
+    for (int unsigned i = 0; i < Beats; i++) begin
+      u_host.post(1'b0, 20'(4 * i), 32'h0, 1'b0, "read", id);
+      ids.push_back(id);
+    end
+    u_host.wait_idle();
+    bad = 0;
+    for (int unsigned i = 0; i < Beats; i++) begin
+      u_host.take(ids[i], dat, err);
+      if (dat != pattern(i) || err) bad++;
+    end
+    if (bad != 0)
+      fail($sformatf("memory: %0d of %0d reads returned another beat's data", bad, Beats));
+    u_host.write_expect_err(ErrAddr, 32'h1234_5678, "err write");
+    u_host.read_expect_err(ErrAddr, "err read");
+    u_host.read(20'h0, dat, "read after ERR");
+    if (dat != pattern(0)) fail("memory: read after ERR returned the wrong word");
+    if (u_mem.peek(ErrAddr) != 32'h0) fail("memory: a write answered ERR changed the word");
+    ratio = u_mem.stall_ratio();
+    $display("selftest: memory %0d offered, %0d stalled, ratio %0.4f, busy %0d of %0d cycles",
+             u_mem.offered, u_mem.stalled, ratio, u_mem.busy_cycles, u_mem.cycles);
+    $display("selftest: latency histogram 1:%0d 2:%0d 3:%0d 4:%0d 5:%0d 6:%0d 7+:%0d", lat_hist[1],
+             lat_hist[2], lat_hist[3], lat_hist[4], lat_hist[5], lat_hist[6], lat_hist[7]);
+    if (ratio < StallP - 0.02 || ratio > StallP + 0.02) begin
+      fail($sformatf("memory: stall ratio %0.4f outside %0.2f +/- 0.02", ratio, StallP));
+    end
+    if (u_mem.offered - u_mem.stalled != u_mem.accepted || u_mem.accepted != 2 * Beats + 3 ||
+        u_mem.responses != u_mem.accepted || u_mem.err_responses != 2) begin
+      fail($sformatf(
+           "memory: %0d accepted, %0d answered, %0d ERR for %0d requests",
+           u_mem.accepted,
+           u_mem.responses,
+           u_mem.err_responses,
+           2 * Beats + 3
+           ));
+    end
+    if (lat_hist[0] != 0 || lat_hist[AckMin] == 0 || lat_hist[AckMax] == 0) begin
+      fail("memory: latency outside the set range or a bound never drawn");
+    end
+    if (u_host.errors != 0 || u_mem.errors != 0) begin
+      fail($sformatf(
+           "memory: checkers reported %0d host and %0d memory errors", u_host.errors, u_mem.errors
+           ));
+    end
+  endtask
+
+  ////// The memory's checker of the master, fed with violations //////
+
+  logic        v_cyc;
+  logic        v_stb;
+  logic        v_we;
+  logic [31:0] v_adr;
+  logic [31:0] v_dat;
+  logic        v_ack;
+  logic        v_err;
+  logic        v_stall;
+
+  mdh_wb_mem_bfm #(
+    .MaxMessages(0)
+  ) u_mem_chk (
+    .clk_i      (clk),
+    .rst_ni     (rst_n),
+    .wb_cyc_i   (v_cyc),
+    .wb_stb_i   (v_stb),
+    .wb_we_i    (v_we),
+    .wb_adr_i   (v_adr),
+    .wb_dat_i   (v_dat),
+    .wb_sel_i   (4'hF),
+    .wb_dat_o   (),
+    .wb_ack_o   (v_ack),
+    .wb_err_o   (v_err),
+    .wb_stall_o (v_stall),
+    .mon_valid_o(),
+    .mon_we_o   (),
+    .mon_adr_o  (),
+    .mon_dat_o  (),
+    .mon_sel_o  (),
+    .mon_err_o  ()
+  );
+
+  // Drives the raw bus between edges; each step is one cycle.
+  task automatic raw(bit cyc, bit stb, bit we, logic [31:0] adr);
+    @(negedge clk);
+    v_cyc = cyc;
+    v_stb = stb;
+    v_we  = we;
+    v_adr = adr;
+    v_dat = adr;
+  endtask
+
+  task automatic check_master_checker();
+    int unsigned base_errors;
+    u_mem_chk.configure(1.0, 3, 3, 5);  // stall everything first
+    raw(0, 0, 0, 0);
+    raw(0, 0, 0, 0);
+    base_errors = u_mem_chk.errors;
+    raw(0, 1, 1, 32'h10);  // STB without CYC
+    raw(1, 1, 1, 32'h10);  // stalled ...
+    raw(1, 1, 1, 32'h14);  // ... then changed
+    raw(1, 0, 1, 32'h14);  // ... then withdrawn
+    raw(0, 0, 0, 0);
+    u_mem_chk.configure(0.0, 3, 3, 5);
+    raw(0, 0, 0, 0);
+    raw(0, 0, 0, 0);  // the last drawn stall is 1: one more cycle
+    raw(1, 1, 1, 32'h20);  // accepted
+    raw(1, 1, 0, 32'h24);  // read while the write is outstanding
+    raw(0, 0, 0, 0);  // CYC dropped with responses outstanding
+    raw(0, 0, 0, 0);
+    raw(0, 0, 0, 0);
+    if (u_mem_chk.errors - base_errors != 5) begin
+      fail($sformatf(
+           "master checker flagged %0d of 5 planted violations", u_mem_chk.errors - base_errors));
+    end else begin
+      $display("selftest: master checker flagged all 5 planted violations");
+    end
+  endtask
+
+  ////// Sequence //////
+
+  initial begin : main
+    void'($value$plusargs("dir=%s", dir));
+    $timeformat(-6, 3, " us", 0);
+    void'($system({"mkdir -p ", dir, "/stim ", dir, "/out"}));
+    rst_n = 1'b0;
+    txd_a = 1'b1;
+    txd_b = 1'b1;
+    v_cyc = 1'b0;
+    v_stb = 1'b0;
+    v_we  = 1'b0;
+    v_adr = '0;
+    v_dat = '0;
+    write_stim_a({dir, "/stim/hwy0.hex"});
+    u_framer_a.load_rx({dir, "/stim/hwy0.hex"});
+    if (u_framer_a.stim_frames != StimFramesA) fail("framer read a different frame count");
+    u_framer_a.add_clk_stop(StopFrameA, StopUsA);
+    u_framer_a.start(PpmA, PhaseA, 1'b0, {dir, "/out/txline_hwy0.hex"}, {dir, "/out/fp_hwy0.txt"});
+    u_framer_b.add_fp_fault(3, "missing");
+    u_framer_b.add_fp_fault(5, "early");
+    u_framer_b.add_fp_fault(7, "late");
+    u_framer_b.start(PpmB, PhaseB, 1'b1, "", "");
+    #1000;
+    @(negedge clk);
+    rst_n = 1'b1;
+    check_master_checker();
+    check_memory();
+    wait (frames_a > RunFrames && frames_b > RunFrames);
+    check_framers();
+    if (errors != 0) $fatal(1, "FAIL tb_bfm_selftest: %0d errors", errors);
+    $display("PASS tb_bfm_selftest");
+    $finish;
+  end
+
+endmodule

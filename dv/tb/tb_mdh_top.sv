@@ -1,0 +1,685 @@
+// tb_mdh_top.sv: top-level harness of Meander-HDLC: one framer per highway, the register host and
+// the host memory around mdh_top, run from the case directory +dir=<case> (stim/ in, out/ out).
+`timescale 1ns / 1ps
+module tb_mdh_top;
+  import mdh_cfg_pkg::*;
+  import mdh_dv_pkg::*;
+
+  localparam real CoreHalfPeriodNs = 6.25;  // 80 MHz
+  localparam real ResetNs = 2000.0;  // several bit clocks of the slowest highway
+  localparam real FrameUs = 125.0;
+
+  // Event types (registers and host-memory formats, section Event entry).
+  localparam int unsigned EvUnderrun = 3;
+  localparam int unsigned EvLost = 4;
+  localparam int unsigned EvMapSwapped = 7;
+  localparam int unsigned EvTxfUfl = 10;
+  localparam logic [19:0] EqBaseAddr = 20'h00030;
+  localparam logic [19:0] EqSizeAddr = 20'h00034;
+
+  ////// Signals //////
+
+  logic clk;
+  logic rst_n;
+  logic [NumHighways-1:0] hw_clk;
+  logic [NumHighways-1:0] hw_fp;
+  logic [NumHighways-1:0] hw_rxd;
+  logic [NumHighways-1:0] hw_txd;
+  logic [31:0] frame_cnt[NumHighways];
+  logic wbs_cyc;
+  logic wbs_stb;
+  logic wbs_we;
+  logic [19:0] wbs_adr;
+  logic [31:0] wbs_dat_w;
+  logic [3:0] wbs_sel;
+  logic [31:0] wbs_dat_r;
+  logic wbs_ack;
+  logic wbs_err;
+  logic wbs_stall;
+  logic wbm_cyc;
+  logic wbm_stb;
+  logic wbm_we;
+  logic [31:0] wbm_adr;
+  logic [31:0] wbm_dat_w;
+  logic [3:0] wbm_sel;
+  logic [31:0] wbm_dat_r;
+  logic wbm_ack;
+  logic wbm_err;
+  logic wbm_stall;
+  logic irq;
+  logic mon_valid;
+  logic mon_we;
+  logic [31:0] mon_adr;
+  logic [31:0] mon_dat;
+  logic [3:0] mon_sel;
+  logic mon_err;
+
+  ////// Run settings (stim/plusargs.txt, then the command line) //////
+
+  string case_dir = "";
+  real stall_p = 0.0;
+  int unsigned ack_min = 1;
+  int unsigned ack_max = 1;
+  logic [31:0] err_addrs[$];
+  real ppm[NumHighways];
+  real phase_ns[NumHighways];
+  int unsigned fault_frame[NumHighways][$];
+  string fault_kind[NumHighways][$];
+  int unsigned stop_frame[NumHighways][$];
+  real stop_us[NumHighways][$];
+  bit loopback = 1'b0;
+  real drain_us = 500.0;
+  int unsigned seed = 1;
+  real timeout_us = 0.0;  // 0: derived from the stimulus length
+  bit eq_known = 1'b0;
+  logic [31:0] eq_base = '0;
+  int unsigned eq_size = 4;
+  bit ring_ok[2][NumChannels];  // [0] receive, [1] transmit
+  logic [31:0] ring_base[2][NumChannels];
+  int unsigned ring_log2[2][NumChannels];
+  bit args_ready = 1'b0;
+  int unsigned framers_ready = 0;
+  int unsigned stim_frames_max = 0;
+
+  ////// Monitor state //////
+
+  typedef struct {
+    logic [31:0] lo;
+    logic [31:0] hi;    // exclusive
+    int unsigned dir;
+    int unsigned chan;
+  } ring_range_t;
+
+  ring_range_t ring_ranges[$];  // sorted by lo
+  int status_fd = 0;
+  longint unsigned status_writes = 0;
+  longint unsigned overrun_cnt = 0;
+  longint unsigned ev_written = 0;  // acknowledged event writes since the start
+  longint unsigned ev_slots = 0;  // answered event writes since EQ_BASE/EQ_SIZE were set
+  longint unsigned ev_type_cnt[16];
+  longint unsigned swaps_per_hwy[NumHighways];  // MAP_SWAPPED, both directions
+  int unsigned errors = 0;
+  int prog_line = 0;
+  string prog_text = "";
+  bit dumped = 1'b0;
+  longint unsigned win_cycles = 0;
+  longint unsigned win_busy = 0;
+  bit win_closed = 1'b0;
+  bit timeout_set = 1'b0;
+
+  ////// Clock, reset, models //////
+
+  initial begin
+    clk = 1'b0;
+    forever #(CoreHalfPeriodNs) clk = ~clk;
+  end
+
+  initial begin
+    rst_n = 1'b0;
+    #(ResetNs);
+    @(negedge clk);
+    rst_n = 1'b1;
+  end
+
+  mdh_top u_dut (
+    .clk_i      (clk),
+    .rst_ni     (rst_n),
+    .hw_clk_i   (hw_clk),
+    .hw_fp_i    (hw_fp),
+    .hw_rxd_i   (hw_rxd),
+    .hw_txd_o   (hw_txd),
+    .wbs_cyc_i  (wbs_cyc),
+    .wbs_stb_i  (wbs_stb),
+    .wbs_we_i   (wbs_we),
+    .wbs_adr_i  (wbs_adr),
+    .wbs_dat_i  (wbs_dat_w),
+    .wbs_sel_i  (wbs_sel),
+    .wbs_dat_o  (wbs_dat_r),
+    .wbs_ack_o  (wbs_ack),
+    .wbs_err_o  (wbs_err),
+    .wbs_stall_o(wbs_stall),
+    .wbm_cyc_o  (wbm_cyc),
+    .wbm_stb_o  (wbm_stb),
+    .wbm_we_o   (wbm_we),
+    .wbm_adr_o  (wbm_adr),
+    .wbm_dat_o  (wbm_dat_w),
+    .wbm_sel_o  (wbm_sel),
+    .wbm_dat_i  (wbm_dat_r),
+    .wbm_ack_i  (wbm_ack),
+    .wbm_err_i  (wbm_err),
+    .wbm_stall_i(wbm_stall),
+    .irq_o      (irq)
+  );
+
+  mdh_wb_host_bfm u_host (
+    .clk_i     (clk),
+    .rst_ni    (rst_n),
+    .wb_cyc_o  (wbs_cyc),
+    .wb_stb_o  (wbs_stb),
+    .wb_we_o   (wbs_we),
+    .wb_adr_o  (wbs_adr),
+    .wb_dat_o  (wbs_dat_w),
+    .wb_sel_o  (wbs_sel),
+    .wb_dat_i  (wbs_dat_r),
+    .wb_ack_i  (wbs_ack),
+    .wb_err_i  (wbs_err),
+    .wb_stall_i(wbs_stall)
+  );
+
+  mdh_wb_mem_bfm u_mem (
+    .clk_i      (clk),
+    .rst_ni     (rst_n),
+    .wb_cyc_i   (wbm_cyc),
+    .wb_stb_i   (wbm_stb),
+    .wb_we_i    (wbm_we),
+    .wb_adr_i   (wbm_adr),
+    .wb_dat_i   (wbm_dat_w),
+    .wb_sel_i   (wbm_sel),
+    .wb_dat_o   (wbm_dat_r),
+    .wb_ack_o   (wbm_ack),
+    .wb_err_o   (wbm_err),
+    .wb_stall_o (wbm_stall),
+    .mon_valid_o(mon_valid),
+    .mon_we_o   (mon_we),
+    .mon_adr_o  (mon_adr),
+    .mon_dat_o  (mon_dat),
+    .mon_sel_o  (mon_sel),
+    .mon_err_o  (mon_err)
+  );
+
+  for (genvar h = 0; h < NumHighways; h++) begin : gen_hwy
+    mdh_framer_bfm #(
+      .NumSlots(NumSlots),
+      .HwyIndex(h)
+    ) u_framer (
+      .hw_clk_o   (hw_clk[h]),
+      .hw_fp_o    (hw_fp[h]),
+      .hw_rxd_o   (hw_rxd[h]),
+      .hw_txd_i   (hw_txd[h]),
+      .frame_cnt_o(frame_cnt[h])
+    );
+
+    initial begin : setup
+      wait (args_ready);
+      if (!loopback) begin
+        u_framer.load_rx($sformatf("%s/stim/hwy%0d.hex", case_dir, h));
+      end
+      if (u_framer.stim_frames > stim_frames_max) stim_frames_max = u_framer.stim_frames;
+      foreach (fault_frame[h][i]) u_framer.add_fp_fault(fault_frame[h][i], fault_kind[h][i]);
+      foreach (stop_frame[h][i]) u_framer.add_clk_stop(stop_frame[h][i], stop_us[h][i]);
+      u_framer.start(ppm[h], phase_ns[h], loopback, $sformatf(
+                     "%s/out/txline_hwy%0d.hex", case_dir, h), $sformatf(
+                     "%s/out/fp_hwy%0d.txt", case_dir, h));
+      framers_ready++;
+    end
+  end
+
+  ////// Settings //////
+
+  function automatic void fail(string msg);
+    errors++;
+    $display("%0t ERROR tb_mdh_top: %s", $realtime, msg);
+  endfunction
+
+  // One "+key=value" setting; repeatable keys add, the others replace.
+  function automatic void apply_arg(string tok, string where);
+    string       key;
+    string       value;
+    string       left;
+    string       right;
+    bit          ok;
+    bit          ok2;
+    int unsigned n;
+    split_plusarg(tok, key, value, ok);
+    if (!ok) begin
+      fail($sformatf("%s: not a plusarg: %s", where, tok));
+      return;
+    end
+    ok = 1'b1;
+    if (key == "dir") begin
+      case_dir = value;
+    end else if (key == "stall") begin
+      stall_p = real_value(value, ok);
+    end else if (key == "ack_min") begin
+      ack_min = dec_value(value, ok);
+    end else if (key == "ack_max") begin
+      ack_max = dec_value(value, ok);
+    end else if (key == "err_addr") begin
+      err_addrs.push_back(hex_value(value, ok));
+    end else if (key == "loopback") begin
+      loopback = dec_value(value, ok) != 0;
+    end else if (key == "drain_us") begin
+      drain_us = real_value(value, ok);
+    end else if (key == "timeout_us") begin
+      timeout_us = real_value(value, ok);
+    end else if (key == "seed") begin
+      seed = dec_value(value, ok);
+    end else if (key == "eq_base") begin
+      eq_base  = hex_value(value, ok);
+      eq_known = 1'b1;
+    end else if (key == "eq_size") begin
+      eq_size = dec_value(value, ok);
+    end else begin
+      n = indexed_key(key, "ppm", "", ok2);
+      if (ok2 && n < NumHighways) begin
+        ppm[n] = real_value(value, ok);
+        if (!ok) fail($sformatf("%s: bad value in %s", where, tok));
+        return;
+      end
+      n = indexed_key(key, "phase", "", ok2);
+      if (ok2 && n < NumHighways) begin
+        phase_ns[n] = real_value(value, ok);
+        if (!ok) fail($sformatf("%s: bad value in %s", where, tok));
+        return;
+      end
+      n = indexed_key(key, "fp_fault", "", ok2);
+      if (ok2 && n < NumHighways) begin
+        split_colon(value, left, right, ok);
+        if (ok && (right == "missing" || right == "early" || right == "late")) begin
+          fault_frame[n].push_back(dec_value(left, ok));
+          fault_kind[n].push_back(right);
+        end else begin
+          ok = 1'b0;
+        end
+        if (!ok) fail($sformatf("%s: bad value in %s", where, tok));
+        return;
+      end
+      n = indexed_key(key, "clk_stop", "", ok2);
+      if (ok2 && n < NumHighways) begin
+        split_colon(value, left, right, ok);
+        if (ok) begin
+          stop_frame[n].push_back(dec_value(left, ok));
+          stop_us[n].push_back(real_value(right, ok2));
+          ok = ok && ok2;
+        end
+        if (!ok) fail($sformatf("%s: bad value in %s", where, tok));
+        return;
+      end
+      for (int d = 0; d < 2; d++) begin
+        n = indexed_key(key, "ring", (d == 0) ? "r" : "t", ok2);
+        if (ok2 && n < NumChannels) begin
+          split_colon(value, left, right, ok);
+          if (ok) begin
+            ring_base[d][n] = hex_value(left, ok);
+            ring_log2[d][n] = dec_value(right, ok2);
+            ok = ok && ok2 && ring_log2[d][n] >= 1 && ring_log2[d][n] <= 12;
+          end
+          ring_ok[d][n] = ok;
+          if (!ok) fail($sformatf("%s: bad value in %s", where, tok));
+          return;
+        end
+      end
+      // Plusargs of the simulator itself and unknown keys are left alone.
+      if (where != "command line") begin
+        fail($sformatf("%s: unknown plusarg %s", where, tok));
+      end
+      return;
+    end
+    if (!ok) fail($sformatf("%s: bad value in %s", where, tok));
+  endfunction
+
+  // The command line names the case; its plusargs file sets the run; the command line wins.
+  task automatic read_settings();
+    string path;
+    string line;
+    string toks[$];
+    string value;
+    int    fd;
+    int    line_no;
+    foreach (ppm[h]) begin
+      ppm[h]      = 0.0;
+      phase_ns[h] = 0.0;
+    end
+    if (!$value$plusargs("dir=%s", case_dir)) begin
+      $fatal(1, "tb_mdh_top: give the case directory with +dir=<case>");
+    end
+    path = {case_dir, "/stim/plusargs.txt"};
+    fd   = $fopen(path, "r");
+    if (fd == 0) begin
+      $display("tb_mdh_top: no %s, using defaults", path);
+    end else begin
+      line_no = 0;
+      while ($fgets(
+          line, fd
+      ) > 0) begin
+        line_no++;
+        split_line(line, toks);
+        foreach (toks[i]) apply_arg(toks[i], $sformatf("plusargs.txt:%0d", line_no));
+      end
+      $fclose(fd);
+    end
+    // Single-valued keys, and the first of each repeatable one, from the command line.
+    if ($value$plusargs("stall=%s", value)) apply_arg({"+stall=", value}, "command line");
+    if ($value$plusargs("ack_min=%s", value)) apply_arg({"+ack_min=", value}, "command line");
+    if ($value$plusargs("ack_max=%s", value)) apply_arg({"+ack_max=", value}, "command line");
+    if ($value$plusargs("err_addr=%s", value)) apply_arg({"+err_addr=", value}, "command line");
+    if ($value$plusargs("loopback=%s", value)) apply_arg({"+loopback=", value}, "command line");
+    if ($value$plusargs("drain_us=%s", value)) apply_arg({"+drain_us=", value}, "command line");
+    if ($value$plusargs("timeout_us=%s", value)) begin
+      apply_arg({"+timeout_us=", value}, "command line");
+    end
+    if ($value$plusargs("seed=%s", value)) apply_arg({"+seed=", value}, "command line");
+    if ($value$plusargs("eq_base=%s", value)) apply_arg({"+eq_base=", value}, "command line");
+    if ($value$plusargs("eq_size=%s", value)) apply_arg({"+eq_size=", value}, "command line");
+    for (int h = 0; h < NumHighways; h++) begin
+      if ($value$plusargs($sformatf("ppm%0d=%%s", h), value)) begin
+        apply_arg($sformatf("+ppm%0d=%s", h, value), "command line");
+      end
+      if ($value$plusargs($sformatf("phase%0d=%%s", h), value)) begin
+        apply_arg($sformatf("+phase%0d=%s", h, value), "command line");
+      end
+      if ($value$plusargs($sformatf("fp_fault%0d=%%s", h), value)) begin
+        apply_arg($sformatf("+fp_fault%0d=%s", h, value), "command line");
+      end
+      if ($value$plusargs($sformatf("clk_stop%0d=%%s", h), value)) begin
+        apply_arg($sformatf("+clk_stop%0d=%s", h, value), "command line");
+      end
+    end
+    for (int c = 0; c < NumChannels; c++) begin
+      if ($value$plusargs($sformatf("ring%0dr=%%s", c), value)) begin
+        apply_arg($sformatf("+ring%0dr=%s", c, value), "command line");
+      end
+      if ($value$plusargs($sformatf("ring%0dt=%%s", c), value)) begin
+        apply_arg($sformatf("+ring%0dt=%s", c, value), "command line");
+      end
+    end
+    if (eq_size < 4 || eq_size > 15) fail($sformatf("eq_size %0d outside 4..15", eq_size));
+  endtask
+
+  // Sorted ring ranges for the status monitor.
+  function automatic void build_ring_ranges();
+    ring_range_t r;
+    ring_ranges.delete();
+    for (int d = 0; d < 2; d++) begin
+      for (int c = 0; c < NumChannels; c++) begin
+        if (ring_ok[d][c]) begin
+          r.lo   = ring_base[d][c];
+          r.hi   = ring_base[d][c] + (32'd8 << ring_log2[d][c]);
+          r.dir  = d;
+          r.chan = c;
+          ring_ranges.push_back(r);
+        end
+      end
+    end
+    ring_ranges.sort(x) with (x.lo);
+    for (int i = 1; i < ring_ranges.size(); i++) begin
+      if (ring_ranges[i].lo < ring_ranges[i-1].hi) begin
+        fail($sformatf(
+             "rings of channel %0d and %0d overlap", ring_ranges[i-1].chan, ring_ranges[i].chan));
+      end
+    end
+  endfunction
+
+  function automatic int find_ring(logic [31:0] adr);
+    int lo;
+    int hi;
+    lo = 0;
+    hi = ring_ranges.size() - 1;
+    while (lo <= hi) begin
+      int mid;
+      mid = (lo + hi) / 2;
+      if (adr < ring_ranges[mid].lo) begin
+        hi = mid - 1;
+      end else if (adr >= ring_ranges[mid].hi) begin
+        lo = mid + 1;
+      end else begin
+        return mid;
+      end
+    end
+    return -1;
+  endfunction
+
+  ////// Monitor of the master port //////
+
+  // Samples the memory's response copy at the edge the master samples ACK: that is the time of
+  // the acknowledge.
+  always @(posedge clk) begin : monitor
+    if (rst_n && mon_valid && mon_we) begin
+      if (!mon_err && mon_sel[3] && !mon_dat[31]) begin
+        int i;
+        i = find_ring(mon_adr);
+        if (i >= 0 && ((mon_adr - ring_ranges[i].lo) & 32'h7) == 32'h4) begin
+          // Word 1 with OWN = 0: a receive status or a transmit write-back.
+          $fdisplay(status_fd, "%0.3f %s %0d %0d %08x", $realtime,
+                    (ring_ranges[i].dir == 0) ? "r" : "t", ring_ranges[i].chan,
+                    (mon_adr - ring_ranges[i].lo) >> 3, mon_dat);
+          if (ring_ranges[i].dir == 0) begin
+            status_writes++;
+            if (mon_dat[20]) overrun_cnt++;
+          end
+        end
+      end
+      if (eq_known && mon_adr >= eq_base && mon_adr < eq_base + (32'd4 << eq_size)) begin
+        ev_slots++;
+        if (!mon_err) begin
+          ev_written++;
+          ev_type_cnt[mon_dat[30:27]]++;
+          if (mon_dat[30:27] == EvMapSwapped && mon_dat[25:16] < NumHighways) begin
+            swaps_per_hwy[mon_dat[25:16]]++;
+          end
+        end
+      end
+    end
+  end
+
+  ////// Host program (stim/prog.txt) //////
+
+  task automatic run_prog();
+    string              path;
+    string              line;
+    string              toks  [$];
+    string              cmd;
+    string              tag;
+    int                 fd;
+    bit                 ok;
+    bit                 ok2;
+    bit                 ok3;
+    bit                 ended;
+    logic        [31:0] adr;
+    logic        [31:0] dat;
+    logic        [31:0] mask;
+    logic        [31:0] rdat;
+    int unsigned        id;
+    int                 n;
+    int                 h;
+    real                us;
+    path = {case_dir, "/stim/prog.txt"};
+    fd   = $fopen(path, "r");
+    if (fd == 0) $fatal(1, "tb_mdh_top: cannot read %s", path);
+    ended = 1'b0;
+    while (!ended && $fgets(
+        line, fd
+    ) > 0) begin
+      prog_line++;
+      split_line(line, toks);
+      if (toks.size() == 0) continue;
+      cmd       = toks[0];
+      prog_text = toks[0];
+      for (int i = 1; i < toks.size(); i++) prog_text = {prog_text, " ", toks[i]};
+      tag = $sformatf("prog.txt:%0d", prog_line);
+      // Only runs of writes overlap on the bus; anything else waits for them.
+      if (cmd != "W" && cmd != "WE") u_host.wait_idle();
+      if ((cmd == "W" || cmd == "WE" || cmd == "M") && toks.size() == 3) begin
+        adr = hex_value(toks[1], ok);
+        dat = hex_value(toks[2], ok2);
+        if (!ok || !ok2) begin
+          fail($sformatf("%s: bad number", tag));
+        end else if (cmd == "M") begin
+          u_mem.preload(adr, dat);
+        end else begin
+          u_host.post(1'b1, adr[19:0], dat, cmd == "WE", tag, id);
+          // The event queue moves when software writes EQ_BASE or EQ_SIZE.
+          if (cmd == "W" && (adr[19:0] == EqBaseAddr || adr[19:0] == EqSizeAddr)) begin
+            u_host.wait_done(id);
+            if (adr[19:0] == EqBaseAddr) eq_base = {dat[31:2], 2'b00};
+            else eq_size = 32'(dat[3:0]);
+            eq_known = 1'b1;
+            ev_slots = 0;
+          end
+        end
+      end else if (cmd == "R" && toks.size() == 4) begin
+        adr  = hex_value(toks[1], ok);
+        dat  = hex_value(toks[2], ok2);
+        mask = hex_value(toks[3], ok3);
+        if (!ok || !ok2 || !ok3) begin
+          fail($sformatf("%s: bad number", tag));
+        end else begin
+          u_host.read(adr[19:0], rdat, tag);
+          if ((rdat & mask) != (dat & mask)) begin
+            fail($sformatf(
+                 "%s: read 0x%05x = 0x%08x, expected 0x%08x under mask 0x%08x",
+                 tag,
+                 adr[19:0],
+                 rdat,
+                 dat,
+                 mask
+                 ));
+          end
+        end
+      end else if (cmd == "F" && toks.size() == 3) begin
+        h = dec_value(toks[1], ok);
+        n = dec_value(toks[2], ok2);
+        if (!ok || !ok2 || h < 0 || h >= NumHighways || n < 0) begin
+          fail($sformatf("%s: bad highway or frame", tag));
+        end else begin
+          wait (frame_cnt[h] > n);
+        end
+      end else if (cmd == "T" && toks.size() == 2) begin
+        us = real_value(toks[1], ok);
+        if (!ok || us < 0.0) begin
+          fail($sformatf("%s: bad time", tag));
+        end else begin
+          /* verilator lint_off ZERODLY */
+          #(us * 1000.0);
+          /* verilator lint_on ZERODLY */
+        end
+      end else if (cmd == "Q" && toks.size() == 2) begin
+        n = dec_value(toks[1], ok);
+        if (!ok || n < 0) fail($sformatf("%s: bad count", tag));
+        else wait (ev_written >= longint'(n));
+      end else if (cmd == "E" && toks.size() == 1) begin
+        ended = 1'b1;
+      end else begin
+        fail($sformatf("%s: cannot parse: %s", tag, prog_text));
+      end
+    end
+    $fclose(fd);
+    if (!ended) fail("prog.txt ends without E");
+    u_host.wait_idle();
+  endtask
+
+  ////// Results //////
+
+  task automatic close_window();
+    if (!win_closed) begin
+      win_closed = 1'b1;
+      win_cycles = u_mem.cyc_seen ? u_mem.cycles - u_mem.first_cyc_cycle : 0;
+      win_busy   = u_mem.busy_cycles;
+    end
+  endtask
+
+  task automatic dump_results();
+    int fd;
+    if (dumped) return;
+    dumped = 1'b1;
+    close_window();
+    for (int c = 0; c < NumChannels; c++) begin
+      if (ring_ok[0][c]) begin
+        fd = $fopen($sformatf("%s/out/rx_ch%0d.txt", case_dir, c), "w");
+        if (fd == 0) $fatal(1, "tb_mdh_top: cannot write %s/out", case_dir);
+        u_mem.dump_rx_ring(fd, ring_base[0][c], ring_log2[0][c]);
+        $fclose(fd);
+      end
+    end
+    // The last 2^EQ_SIZE slots answered are still in memory.
+    fd = $fopen({case_dir, "/out/events.txt"}, "w");
+    if (eq_known) begin
+      longint unsigned size;
+      longint unsigned first;
+      size  = 64'd1 << eq_size;
+      first = (ev_slots > size) ? ev_slots - size : 0;
+      u_mem.dump_events(fd, eq_base, eq_size, first, ev_slots - first);
+    end else begin
+      $fdisplay(fd, "# no event queue given");
+    end
+    $fclose(fd);
+    fd = $fopen({case_dir, "/out/figures.txt"}, "w");
+    $fdisplay(fd, "busy_pct %0.2f",
+              (win_cycles == 0) ? 0.0 : 100.0 * real'(win_busy) / real'(win_cycles));
+    $fdisplay(fd, "cycles %0d", win_cycles);
+    $fdisplay(fd, "busy_cycles %0d", win_busy);
+    $fdisplay(fd, "overrun %0d", overrun_cnt);
+    $fdisplay(fd, "underrun %0d", ev_type_cnt[EvUnderrun]);
+    $fdisplay(fd, "lost %0d", ev_type_cnt[EvLost]);
+    $fdisplay(fd, "map_changes %0d", ev_type_cnt[EvMapSwapped]);
+    $fdisplay(fd, "stall_ratio %0.4f", u_mem.stall_ratio());
+    $fdisplay(fd, "tx_ufl %0d", ev_type_cnt[EvTxfUfl]);
+    $fdisplay(fd, "offered_beats %0d", u_mem.offered);
+    $fdisplay(fd, "stalled_beats %0d", u_mem.stalled);
+    $fdisplay(fd, "status_writes %0d", status_writes);
+    $fdisplay(fd, "events_written %0d", ev_written);
+    $fdisplay(fd, "cycles_total %0d", u_mem.cycles);
+    $fdisplay(fd, "bus_errors %0d", u_mem.err_responses);
+    for (int h = 0; h < NumHighways; h++) begin
+      $fdisplay(fd, "map_changes_hwy%0d %0d", h, swaps_per_hwy[h]);
+    end
+    $fdisplay(fd, "tb_errors %0d", errors + u_host.errors + u_mem.errors);
+    $fclose(fd);
+    $fflush(status_fd);
+  endtask
+
+  function automatic int unsigned all_errors();
+    return errors + u_host.errors + u_mem.errors;
+  endfunction
+
+  ////// Main sequence //////
+
+  initial begin : main
+    $timeformat(-6, 3, " us", 0);
+    read_settings();
+    void'($system({"mkdir -p ", case_dir, "/out"}));
+    status_fd = $fopen({case_dir, "/out/status_wr.txt"}, "w");
+    if (status_fd == 0) $fatal(1, "tb_mdh_top: cannot write %s/out", case_dir);
+    $fdisplay(status_fd, "# ack time (ns), dir, channel, ring index, word 1 written");
+    build_ring_ranges();
+    u_mem.configure(stall_p, ack_min, ack_max, seed);
+    foreach (err_addrs[i]) u_mem.add_err_addr(err_addrs[i]);
+    args_ready = 1'b1;
+    wait (framers_ready == NumHighways);
+    if (timeout_us == 0.0) begin
+      timeout_us = real'(stim_frames_max) * FrameUs + drain_us + 10000.0;
+    end
+    timeout_set = 1'b1;
+    $display("tb_mdh_top: %0d highways x %0d slots, %0d channels, case %s", NumHighways, NumSlots,
+             NumChannels, case_dir);
+    wait (rst_n);
+    run_prog();
+    @(negedge clk);
+    close_window();
+    /* verilator lint_off ZERODLY */
+    #(drain_us * 1000.0);
+    /* verilator lint_on ZERODLY */
+    @(negedge clk);
+    dump_results();
+    if (all_errors() != 0) begin
+      $fatal(1, "tb_mdh_top: %0d errors, see ERROR lines", all_errors());
+    end
+    $display("tb_mdh_top: done at %0.1f us, results in %s/out", $realtime / 1000.0, case_dir);
+    $finish;
+  end
+
+  final begin
+    if (status_fd != 0) $fclose(status_fd);
+  end
+
+  initial begin : watchdog
+    wait (timeout_set);
+    /* verilator lint_off ZERODLY */
+    #(timeout_us * 1000.0);
+    /* verilator lint_on ZERODLY */
+    fail($sformatf("timeout after %0.1f us at prog.txt:%0d: %s", timeout_us, prog_line, prog_text));
+    dump_results();
+    $fatal(1, "tb_mdh_top: timeout");
+  end
+
+endmodule
