@@ -256,10 +256,24 @@ package mdh_pkg;
     logic [RegionWordW-1:0] pwp;        // next pool word to fill (planned write pointer)
   } dma_tx_state_t;
 
-  localparam int unsigned DmaStateW = ($bits(dma_rx_state_t) > $bits(dma_tx_state_t)) ?
-      $bits(dma_rx_state_t) : $bits(dma_tx_state_t);
-  localparam int unsigned DmaMirW = ($bits(rx_wp_mirror_t) > $bits(tx_rp_mirror_t)) ?
-      $bits(rx_wp_mirror_t) : $bits(tx_rp_mirror_t);
+  localparam int unsigned DmaStateW = ($bits(
+      dma_rx_state_t
+  ) > $bits(
+      dma_tx_state_t
+  )) ? $bits(
+      dma_rx_state_t
+  ) : $bits(
+      dma_tx_state_t
+  );
+  localparam int unsigned DmaMirW = ($bits(
+      rx_wp_mirror_t
+  ) > $bits(
+      tx_rp_mirror_t
+  )) ? $bits(
+      rx_wp_mirror_t
+  ) : $bits(
+      tx_rp_mirror_t
+  );
 
   // What one service does (the plan made in D3).
   typedef enum logic [2:0] {
@@ -307,7 +321,7 @@ package mdh_pkg;
 
   // Fenced single-beat write (status write or event write).
   typedef struct packed {
-    logic             from_ev;  // event unit's write: result on ev_wr, never cancelled
+    logic             from_ev;    // event unit's write: result on ev_wr, never cancelled
     logic             dir;
     logic [ChanW-1:0] chan;
     logic [31:2]      addr;
@@ -336,4 +350,31 @@ package mdh_pkg;
     logic                   tag;
     logic [31:0]            data;
   } txb_word_t;
+
+  ////// Configuration words (registers.rst) decoded for the engines //////
+  localparam logic [31:0] RxCfgMask = 32'h3FFF_0003;  // FCS32, FRAME_EV, MAX_LEN
+  localparam logic [31:0] TxCfgMask = 32'h0000_00F7;  // FCS32, FRAME_EV, IDLE_ONES, MIN_FLAGS
+  localparam logic [31:0] PoolMask = 32'h07DF_FFFF;  // BASE, UNITS, THRESH
+
+  function automatic rx_cfg_t rx_cfg_decode(logic [63:0] raw);
+    rx_cfg_t c;
+    c.fcs32 = raw[0];
+    c.frame_ev = raw[1];
+    c.max_len = raw[29:16];
+    c.pool_base = raw[32+:UnitW];
+    c.pool_units = raw[32+10+:UnitW+1];
+    c.thresh = raw[32+22+:5];
+    return c;
+  endfunction
+
+  function automatic tx_cfg_t tx_cfg_decode(logic [63:0] raw);
+    tx_cfg_t c;
+    c.fcs32 = raw[0];
+    c.idle_ones = raw[2];
+    c.min_flags = raw[7:4];
+    c.pool_base = raw[32+:UnitW];
+    c.pool_units = raw[32+10+:UnitW+1];
+    c.thresh = raw[32+22+:5];
+    return c;
+  endfunction
 endpackage

@@ -178,20 +178,25 @@ module mdh_rx_engine
     .wr_mask_i('1)
   );
 
-  mdh_rx_cfg u_cfg (
+  logic [63:0] cfg_raw;
+  mdh_chan_cfg #(
+    .Word0Mask(RxCfgMask),
+    .Word1Mask(PoolMask)
+  ) u_cfg (
     .clk_i,
     .rst_ni,
     .init_i     (!init_q),
     .init_addr_i(sweep_q),
     .rd_en_i    (s2_live),
     .rd_addr_i  (s2_chan),
-    .rd_data_o  (cfg_rd_data),
+    .rd_data_o  (cfg_raw),
     .bus        (cfg)
   );
+  assign cfg_rd_data = rx_cfg_decode(cfg_raw);
 
   rx_rp_mirror_t rp_rd_entry;
   assign rp_rd_entry = rp_mirror.rd_data;
-  assign rp_mirror.rd_en   = s2_live;
+  assign rp_mirror.rd_en = s2_live;
   assign rp_mirror.rd_chan = s2_chan;
 
   ////// R3: merge with in-flight results //////
@@ -433,7 +438,7 @@ module mdh_rx_engine
 
   // The mirror is written after the pool writes are queued; the pool port gives
   // the DMA a cycle only when this queue is empty, so it never reads ahead of them.
-  assign wp_mirror.wr_en = !init_q || s6_q.valid;
+  assign wp_mirror.wr_en   = !init_q || s6_q.valid;
   assign wp_mirror.wr_chan = init_q ? s6_q.chan : sweep_q;
   rx_wp_mirror_t wp_mirror_entry;
   always_comb begin

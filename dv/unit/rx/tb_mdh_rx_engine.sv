@@ -1,6 +1,6 @@
 // Unit test of mdh_rx_engine: a bit-serial HDLC encoder per channel fills timeslots
 // (superchannels, Nx56, random masks), a pool model parses what the engine writes.
-// make unit-rx (verilator --binary --timing; see Makefile), run: obj_dir/tb_rx +seed=N
+// Run by make test (dv/regress.py): tb.f with the configuration file list; +seed=N.
 module tb_mdh_rx_engine;
   import mdh_pkg::*;
   localparam int unsigned H = mdh_cfg_pkg::NumHighways;

@@ -1,0 +1,142 @@
+#!/usr/bin/env python3
+"""Regression runner behind `make test`: self-tests, unit tests, top-level cases.
+
+Builds each simulator once, runs the items in parallel, ends with "N passed, N failed".
+"""
+import argparse
+import concurrent.futures as cf
+import os
+import subprocess
+import sys
+import time
+
+ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+BUILD = os.path.join(ROOT, "build")
+VERILATOR = ["verilator", "--binary", "--timing", "--timescale", "1ns/1ps", "-Wno-fatal",
+             "-Wno-lint", "-Wno-style", "--assert"]
+
+# Unit testbenches: (name, top module, file list, configuration, plusargs runs).
+UNITS = [
+    ("unit_rx_linecard", "tb_mdh_rx_engine", "dv/unit/rx/tb.f", "linecard",
+     ["+seed=1", "+seed=2", "+seed=3"]),
+    ("unit_rx_minimal", "tb_mdh_rx_engine", "dv/unit/rx/tb.f", "minimal", ["+seed=4"]),
+]
+
+# Top-level cases run per configuration (the rest run with `--cases`).
+TOP_CASES = {
+    "linecard": ["rx_one", "ref30"],
+    "minimal": ["rx_one"],
+}
+
+
+def run(cmd, log, cwd=ROOT, timeout=1800):
+    with open(log, "w") as f:
+        f.write("$ " + " ".join(cmd) + "\n")
+        f.flush()
+        try:
+            p = subprocess.run(cmd, cwd=cwd, stdout=f, stderr=subprocess.STDOUT, timeout=timeout)
+            return p.returncode
+        except subprocess.TimeoutExpired:
+            f.write("\nTIMEOUT\n")
+            return 124
+
+
+def build(name, top, filelists, jobs):
+    """Verilate one testbench; returns the simulator path or None."""
+    mdir = os.path.join(BUILD, name, "obj")
+    os.makedirs(mdir, exist_ok=True)
+    cmd = VERILATOR + ["-j", str(jobs), "--top-module", top, "--Mdir", mdir, "-o", "simv"]
+    for fl in filelists:
+        cmd += ["-f", fl]
+    rc = run(cmd, os.path.join(BUILD, name, "build.log"))
+    return os.path.join(mdir, "simv") if rc == 0 else None
+
+
+def tail(path, n=15):
+    try:
+        with open(path) as f:
+            return "".join(f.readlines()[-n:])
+    except OSError:
+        return ""
+
+
+def main():
+    ap = argparse.ArgumentParser()
+    ap.add_argument("cmd", choices=["test"])
+    ap.add_argument("--configs", default="linecard minimal")
+    ap.add_argument("--cases", default="")
+    ap.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    args = ap.parse_args()
+    configs = args.configs.split()
+    os.makedirs(BUILD, exist_ok=True)
+    results = []
+    t0 = time.time()
+
+    def record(name, ok, log):
+        results.append((name, ok))
+        print(("PASS " if ok else "FAIL ") + name, flush=True)
+        if not ok:
+            print(tail(log), flush=True)
+
+    # Environment self-tests.
+    log = os.path.join(BUILD, "selftest_model.log")
+    record("selftest_model", run([sys.executable, "dv/run.py", "selftest"], log) == 0, log)
+    simv = build("selftest_bfm", "tb_bfm_selftest", ["dv/tb/tb_bfm_selftest.f"], args.jobs)
+    log = os.path.join(BUILD, "selftest_bfm", "run.log")
+    record("selftest_bfm", simv is not None and
+           run([simv, "+dir=" + os.path.join(BUILD, "selftest_bfm")], log) == 0, log)
+
+    # Unit tests.
+    for name, top, flist, cfg, runs in UNITS:
+        if cfg not in configs or not os.path.exists(os.path.join(ROOT, flist)):
+            continue
+        simv = build(name, top, ["rtl/mdh_%s.f" % cfg, "rtl/mdh_sva.f", flist], args.jobs)
+        for r in runs:
+            log = os.path.join(BUILD, name, "run_%s.log" % r.strip("+").replace("=", "_"))
+            ok = simv is not None and run([simv, r], log) == 0
+            if simv is None:
+                log = os.path.join(BUILD, name, "build.log")
+            record("%s %s" % (name, r), ok, log)
+
+    # Top-level cases: build the harness per configuration, then run cases in parallel.
+    jobs = []
+    for cfg in configs:
+        cases = args.cases.split() if args.cases else TOP_CASES.get(cfg, [])
+        if not cases:
+            continue
+        name = "tb_" + cfg
+        simv = build(name, "tb_mdh_top", ["rtl/mdh_%s.f" % cfg, "rtl/mdh_sva.f", "dv/tb/tb.f"],
+                     args.jobs)
+        if simv is None:
+            record(name + " build", False, os.path.join(BUILD, name, "build.log"))
+            continue
+        for case in cases:
+            jobs.append((cfg, case, simv))
+
+    def one(cfg, case, simv):
+        d = os.path.join(BUILD, cfg, case)
+        os.makedirs(d, exist_ok=True)
+        log = os.path.join(d, "run.log")
+        if run([sys.executable, "dv/run.py", "gen", case, "--config", cfg, "--out", d],
+               os.path.join(d, "gen.log")) != 0:
+            return (cfg, case, False, os.path.join(d, "gen.log"))
+        if run([simv, "+dir=" + d], log) != 0:
+            return (cfg, case, False, log)
+        clog = os.path.join(d, "check.log")
+        ok = run([sys.executable, "dv/run.py", "check", case, "--config", cfg, "--dir", d],
+                 clog) == 0
+        return (cfg, case, ok, clog)
+
+    with cf.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as ex:
+        for cfg, case, ok, log in ex.map(lambda j: one(*j), jobs):
+            record("%s %s" % (cfg, case), ok, log)
+
+    npass = sum(1 for _, ok in results if ok)
+    nfail = len(results) - npass
+    print("time %.0f s" % (time.time() - t0))
+    print("%d passed, %d failed" % (npass, nfail))
+    return 0 if nfail == 0 else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,814 @@
+// verilator --binary --timing -j 8 --top-module tb_mdh_dma -Mdir build/tb_mdh_dma -f dv/unit/dma/tb_mdh_dma.f -o simv
+// ./build/tb_mdh_dma/simv +seed=1   (minimal configuration; prints PASS or FAIL)
+// Unit test of mdh_bufmgr + mdh_dma, receive direction: a behavioural receive
+// engine fills the pool, a host model keeps the rings, a Wishbone memory with
+// random STALL, ACK latency 1..3 and ERR at chosen addresses checks the master.
+`timescale 1ns / 1ps
+module tb_mdh_dma;
+  import mdh_pkg::*;
+  import mdh_cfg_pkg::*;
+
+  localparam int NCh = NumChannels;
+  localparam int FramesPerCh = 40;
+  localparam logic [31:0] RingBase = 32'h0001_0000;  // ring of channel c at + 0x100*c
+  localparam logic [31:0] BufBase = 32'h0010_0000;  // buffers, 2 KB apart
+  localparam logic [31:0] EvBase = 32'h0008_0000;  // event entries
+  localparam logic [31:0] ErrBase = 32'h00F0_0000;  // every access here gets ERR
+  localparam int BufStride = 2048;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #6.25 clk = !clk;
+
+  int unsigned seed = 1;
+  int errors = 0;
+  longint cycle = 0;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  task automatic fail(string msg);
+    errors++;
+    $display("%0t ERROR: %s", $time, msg);
+  endtask
+
+  ////// DUT //////
+  mdh_poolwr_if rx_pool_wr ();
+  mdh_poolrd_if rx_pool_rd ();
+  mdh_poolrd_if tx_pool_rd ();
+  mdh_poolwr_if tx_pool_wr ();
+  mdh_mirror_if #(.data_t(rx_wp_mirror_t)) rx_wp_mirror ();
+  mdh_mirror_if #(.data_t(rx_rp_mirror_t)) rx_rp_mirror ();
+  mdh_mirror_if #(.data_t(tx_wp_mirror_t)) tx_wp_mirror ();
+  mdh_mirror_if #(.data_t(tx_rp_mirror_t)) tx_rp_mirror ();
+  mdh_svc_if rx_svc ();
+  mdh_svc_if tx_svc ();
+  mdh_regbus_if dma_bus ();
+  mdh_stream_if #(.data_t(dma_cmd_t)) dma_cmd ();
+  mdh_stream_if #(.data_t(dma_cmd_t)) dma_cmd_done ();
+  mdh_stream_if #(.data_t(event_t)) ev_dma ();
+  mdh_fence_if ev_wr ();
+  logic init_done_buf, init_done_dma;
+  logic wbm_cyc, wbm_stb, wbm_we, wbm_ack, wbm_err, wbm_stall;
+  logic [31:0] wbm_adr, wbm_dat_o, wbm_dat_i;
+  logic [3:0] wbm_sel;
+
+  mdh_bufmgr u_buf (
+    .clk_i       (clk),
+    .rst_ni      (rst_n),
+    .rx_eng_wr   (rx_pool_wr),
+    .rx_dma_rd   (rx_pool_rd),
+    .tx_eng_rd   (tx_pool_rd),
+    .tx_dma_wr   (tx_pool_wr),
+    .rx_wp_mirror(rx_wp_mirror),
+    .rx_rp_mirror(rx_rp_mirror),
+    .tx_wp_mirror(tx_wp_mirror),
+    .tx_rp_mirror(tx_rp_mirror),
+    .rx_svc      (rx_svc),
+    .tx_svc      (tx_svc),
+    .init_done_o (init_done_buf)
+  );
+
+  mdh_dma u_dma (
+    .clk_i       (clk),
+    .rst_ni      (rst_n),
+    .rx_svc      (rx_svc),
+    .tx_svc      (tx_svc),
+    .rx_pool     (rx_pool_rd),
+    .tx_pool     (tx_pool_wr),
+    .rx_wp_mirror(rx_wp_mirror),
+    .rx_rp_mirror(rx_rp_mirror),
+    .tx_wp_mirror(tx_wp_mirror),
+    .tx_rp_mirror(tx_rp_mirror),
+    .cfg         (dma_bus),
+    .cmd         (dma_cmd),
+    .cmd_done    (dma_cmd_done),
+    .ev          (ev_dma),
+    .ev_wr       (ev_wr),
+    .wbm_cyc_o   (wbm_cyc),
+    .wbm_stb_o   (wbm_stb),
+    .wbm_we_o    (wbm_we),
+    .wbm_adr_o   (wbm_adr),
+    .wbm_dat_o   (wbm_dat_o),
+    .wbm_sel_o   (wbm_sel),
+    .wbm_dat_i   (wbm_dat_i),
+    .wbm_ack_i   (wbm_ack),
+    .wbm_err_i   (wbm_err),
+    .wbm_stall_i (wbm_stall),
+    .init_done_o (init_done_dma)
+  );
+
+  // Transmit side idle in this test.
+  assign tx_pool_rd.valid = 1'b0;
+  assign tx_pool_rd.addr = '0;
+  assign tx_rp_mirror.wr_en = 1'b0;
+  assign tx_rp_mirror.wr_chan = '0;
+  assign tx_rp_mirror.wr_data = '0;
+  assign tx_wp_mirror.rd_en = 1'b0;
+  assign tx_wp_mirror.rd_chan = '0;
+  assign tx_svc.req_valid = 1'b0;
+  assign tx_svc.req_chan = '0;
+
+  ////// Channel set-up //////
+  int units[NCh], base_unit[NCh], thresh[NCh], ring_log2[NCh];
+  bit frame_ev[NCh];
+
+  function automatic int rsize(int c);
+    return 4 * units[c];
+  endfunction
+
+  initial begin
+    int u;
+    u = 0;
+    for (int c = 0; c < NCh; c++) begin
+      units[c] = (c % 4 == 0) ? 4 : ((c % 4 == 1) ? 16 : ((c % 4 == 2) ? 8 : 12));
+      base_unit[c] = u;
+      u += units[c];
+      thresh[c] = (c == 2) ? 4 : 0;
+      ring_log2[c] = (c % 2 == 0) ? 2 : 3;
+      frame_ev[c] = (c != 6);
+    end
+  end
+
+  ////// Host memory: Wishbone B4 pipelined slave //////
+  logic [31:0] mem[logic [31:0]];
+  typedef struct {
+    bit          we;
+    logic [31:0] adr;
+    logic [31:0] dat;
+    logic [3:0]  sel;
+    longint      due;
+    bit          err;
+  } wb_req_t;
+  wb_req_t rq[$];
+  longint last_due = 0;
+  int outstanding = 0;
+  bit prev_stb_stalled = 0;
+  logic [31:0] prev_adr, prev_dat;
+  logic [3:0] prev_sel;
+  bit prev_we, out_we;
+  logic [31:0] err_once[$];  // addresses that fail once
+  int busy_cycles = 0, beats = 0;
+
+  // Ordering rule bookkeeping: per buffer, data words acknowledged / outstanding.
+  int buf_acked[int], buf_pend[int];
+  int st_acked[string];  // status writes acknowledged per channel and index
+  int ev_seen[string];
+
+  function automatic int buf_id(logic [31:0] a);
+    return int'((a - BufBase) / BufStride);
+  endfunction
+
+  function automatic bit is_buf(logic [31:0] a);
+    return (a >= BufBase) && (a < BufBase + 32'h0080_0000);
+  endfunction
+
+  function automatic bit is_err(logic [31:0] a);
+    return (a >= ErrBase) && (a < ErrBase + 32'h1000);
+  endfunction
+
+  function automatic logic [31:0] mem_rd(logic [31:0] a);
+    return mem.exists(a) ? mem[a] : 32'h0;
+  endfunction
+
+  // Host-side checkers called on memory events (defined below).
+  int stat_writes = 0;
+
+  always @(posedge clk) begin
+    bit acc;
+    if (!rst_n) begin
+      wbm_stall <= 1'b0;
+      wbm_ack <= 1'b0;
+      wbm_err <= 1'b0;
+      wbm_dat_i <= '0;
+    end else begin
+      // Protocol checks of the master.
+      if (wbm_stb && !wbm_cyc) fail("STB without CYC");
+      if (prev_stb_stalled && !(wbm_stb && wbm_adr == prev_adr && wbm_we == prev_we &&
+                                wbm_sel == prev_sel && (!wbm_we || wbm_dat_o == prev_dat)))
+        fail("stalled request not held");
+      if (wbm_cyc != (wbm_stb || outstanding != 0)) fail("CYC high without beat or response");
+      if (wbm_cyc) busy_cycles++;
+      acc = wbm_stb && !wbm_stall;
+      if (acc) begin
+        wb_req_t r;
+        longint d;
+        if (outstanding != 0 && wbm_we != out_we) fail("WE changed with responses outstanding");
+        if (wbm_adr[1:0] != 2'b00) fail("unaligned address");
+        r.we = wbm_we;
+        r.adr = wbm_adr;
+        r.dat = wbm_dat_o;
+        r.sel = wbm_sel;
+        r.err = is_err(wbm_adr);
+        foreach (err_once[i]) begin
+          if (err_once[i] == wbm_adr) begin
+            r.err = 1;
+            err_once.delete(i);
+            break;
+          end
+        end
+        d = cycle + 1 + longint'($urandom_range(2, 0));
+        if (d <= last_due) d = last_due + 1;
+        r.due = d;
+        last_due = d;
+        rq.push_back(r);
+        out_we = wbm_we;
+        beats++;
+        if (wbm_we) on_accept_write(r);
+      end
+      outstanding = outstanding + (acc ? 1 : 0);
+      prev_stb_stalled = wbm_stb && wbm_stall;
+      prev_adr = wbm_adr;
+      prev_we = wbm_we;
+      prev_sel = wbm_sel;
+      prev_dat = wbm_dat_o;
+      // Next cycle's stall and response.
+      wbm_stall <= ($urandom_range(1, 0) == 1);
+      wbm_ack <= 1'b0;
+      wbm_err <= 1'b0;
+      if (rq.size() != 0 && rq[0].due <= cycle + 1) begin
+        wb_req_t r;
+        r = rq.pop_front();
+        outstanding--;
+        if (r.err) begin
+          wbm_err <= 1'b1;
+          on_error(r);
+        end else begin
+          wbm_ack <= 1'b1;
+          if (r.we) begin
+            logic [31:0] o;
+            o = mem_rd(r.adr);
+            for (int b = 0; b < 4; b++) if (r.sel[b]) o[8*b+:8] = r.dat[8*b+:8];
+            mem[r.adr] = o;
+            on_ack_write(r);
+          end else begin
+            wbm_dat_i <= mem_rd(r.adr);
+          end
+        end
+      end
+    end
+  end
+
+  ////// Behavioural receive engine //////
+  typedef struct {
+    int          len;
+    logic [31:0] status;
+    byte         data[$];
+  } frame_t;
+
+  frame_t exp_q[NCh][$];  // frames in the pool or on their way, per channel
+  int eng_wp[NCh], eng_rp_seen[NCh], frames_made[NCh];
+  bit eng_active[NCh], eng_pause[NCh];
+  logic [31:0] eng_words[NCh][$];
+  int rr = 0, rp_rd_chan = 0;
+  bit mir_pend = 0, req_pend = 0;
+  int mir_chan, mir_wp;
+
+  function automatic frame_t make_frame(int c);
+    frame_t f;
+    int kind;
+    f.len = $urandom_range(c % 4 == 0 ? 40 : 150, 1);
+    for (int i = 0; i < f.len; i++) f.data.push_back(byte'($urandom()));
+    f.status = 32'(f.len);
+    kind = $urandom_range(9, 0);
+    if (kind == 0) f.status[StFcsErr] = 1'b1;
+    if (kind == 1) f.status[StAbort] = 1'b1;
+    if (kind == 2) f.status[StOverrun] = 1'b1;
+    if (f.status[20:16] != 0) f.status[StErr] = 1'b1;
+    return f;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rx_pool_wr.valid <= 1'b0;
+      rx_wp_mirror.wr_en <= 1'b0;
+      rx_svc.req_valid <= 1'b0;
+      rx_rp_mirror.rd_en <= 1'b0;
+      for (int c = 0; c < NCh; c++) begin
+        eng_wp[c] = 0;
+        eng_rp_seen[c] = 0;
+        eng_active[c] = 0;
+        frames_made[c] = 0;
+        eng_pause[c] = 0;
+      end
+    end else if (init_done_buf) begin
+      // rp mirror: one channel per cycle, data the cycle after.
+      if (rx_rp_mirror.rd_en) eng_rp_seen[rp_rd_chan] = int'(rx_rp_mirror.rd_data.rp);
+      if (rx_rp_mirror.rd_en) rp_rd_chan = (rp_rd_chan + 1) % NCh;
+      rx_rp_mirror.rd_en <= 1'b1;
+      rx_rp_mirror.rd_chan <= ChanW'((rx_rp_mirror.rd_en ? (rp_rd_chan) : 0));
+      // Mirror and request follow the pool write by one cycle.
+      rx_wp_mirror.wr_en <= mir_pend;
+      rx_wp_mirror.wr_chan <= ChanW'(mir_chan);
+      rx_wp_mirror.wr_data <= '{stopped: 1'b0, wp: RegionWordW'(mir_wp)};
+      rx_svc.req_valid <= req_pend;
+      rx_svc.req_chan <= ChanW'(mir_chan);
+      mir_pend = 0;
+      req_pend = 0;
+      rx_pool_wr.valid <= 1'b0;
+      if ($urandom_range(9, 0) < 6) begin
+        for (int k = 0; k < NCh; k++) begin
+          int c;
+          c = (rr + k) % NCh;
+          if (eng_pause[c]) continue;
+          if (!eng_active[c] && frames_made[c] < FramesPerCh) begin
+            frame_t f;
+            int words, fill;
+            f = make_frame(c);
+            words = (f.len + 3) / 4;
+            fill = (eng_wp[c] - eng_rp_seen[c] + rsize(c)) % rsize(c);
+            if (rsize(c) - fill - 1 >= words + 1) begin
+              for (int w = 0; w < words; w++) begin
+                logic [31:0] x;
+                x = '0;
+                for (int b = 0; b < 4; b++) if (4 * w + b < f.len) x[8*b+:8] = f.data[4*w+b];
+                eng_words[c].push_back(x);
+              end
+              eng_words[c].push_back(f.status);
+              exp_q[c].push_back(f);
+              eng_active[c] = 1;
+              frames_made[c]++;
+            end
+          end
+          if (eng_active[c]) begin
+            logic [31:0] w;
+            int fill;
+            bit last;
+            w = eng_words[c].pop_front();
+            last = eng_words[c].size() == 0;
+            rx_pool_wr.valid <= 1'b1;
+            rx_pool_wr.addr <= PoolAddrW'(4 * base_unit[c] + eng_wp[c]);
+            rx_pool_wr.data <= w;
+            rx_pool_wr.be <= 4'hF;
+            rx_pool_wr.tag <= last;
+            eng_wp[c] = (eng_wp[c] + 1 == rsize(c)) ? 0 : eng_wp[c] + 1;
+            fill = (eng_wp[c] - eng_rp_seen[c] + rsize(c)) % rsize(c);
+            mir_pend = 1;
+            mir_chan = c;
+            mir_wp = eng_wp[c];
+            req_pend = last || (fill >= ((thresh[c] != 0) ? thresh[c] : ((units[c] < 16) ?
+                units[c] : 16)));
+            if (last) eng_active[c] = 0;
+            rr = (c + 1) % NCh;
+            break;
+          end
+        end
+      end
+    end
+  end
+
+  ////// Host: rings and status checks //////
+  int exp_idx[NCh], delivered[NCh], lost[NCh];
+  logic [31:0] d_buf[NCh][8];
+  int d_size[NCh][8];
+  bit d_armed[NCh][8];
+  bit chan_err[NCh], need_kick[NCh];
+  int next_buf = 0;
+  int rearm_q[$];  // c*8+i, re-armed after a delay
+  longint rearm_t[$];
+  int ch3_uses = 0;
+
+  function automatic logic [31:0] desc_addr(int c, int i);
+    return RingBase + 32'(256 * c + 8 * i);
+  endfunction
+
+  task automatic arm(int c, int i);
+    int sz;
+    logic [31:0] b;
+    b = BufBase + 32'(BufStride * next_buf);
+    next_buf++;
+    // One buffer of channel 3 lies where every access fails.
+    if (c == 3) begin
+      ch3_uses++;
+      if (ch3_uses == 7) b = ErrBase;
+    end
+    sz = ($urandom_range(6, 0) == 0) ? 4 * $urandom_range(16, 1) : 256;
+    d_buf[c][i] = b;
+    d_size[c][i] = sz;
+    d_armed[c][i] = 1;
+    buf_acked[buf_id(b)] = 0;
+    buf_pend[buf_id(b)] = 0;
+    mem[desc_addr(c, i)] = b;
+    mem[desc_addr(c, i)+4] = 32'h8000_0000 | 32'(sz);
+  endtask
+
+  function automatic int ring_of(logic [31:0] a, output int i, output bit st);
+    int c;
+    if (a < RingBase || a >= RingBase + 32'(256 * NCh)) return -1;
+    c = int'((a - RingBase) / 256);
+    i = int'(((a - RingBase) % 256) / 8);
+    st = a[2];
+    return c;
+  endfunction
+
+  function automatic logic [31:0] exp_status(frame_t f, int sz);
+    logic [31:0] s;
+    s = f.status;
+    if (f.len > sz) begin
+      s[13:0] = 14'(sz);
+      s[StLenViol] = 1'b1;
+      s[StErr] = 1'b1;
+    end
+    return s;
+  endfunction
+
+  // A status write is accepted: every data word of its frame must be acknowledged.
+  task automatic on_accept_write(wb_req_t r);
+    int c, i, id, words;
+    bit st;
+    frame_t f;
+    if (is_buf(r.adr)) begin
+      buf_pend[buf_id(r.adr)]++;
+      return;
+    end
+    c = ring_of(r.adr, i, st);
+    if (c < 0 || !st) return;
+    id = buf_id(d_buf[c][i]);
+    if (exp_q[c].size() == 0) return;
+    f = exp_q[c][0];
+    words = (((f.len < d_size[c][i]) ? f.len : d_size[c][i]) + 3) / 4;
+    if (d_buf[c][i] != ErrBase && (buf_pend[id] != 0 || buf_acked[id] != words))
+      fail($sformatf("ch%0d idx%0d: status write before its data: %0d acked of %0d, %0d open",
+                     c, i, buf_acked[id], words, buf_pend[id]));
+  endtask
+
+  task automatic on_ack_write(wb_req_t r);
+    int c, i;
+    bit st;
+    if (is_buf(r.adr)) begin
+      buf_pend[buf_id(r.adr)]--;
+      buf_acked[buf_id(r.adr)]++;
+      return;
+    end
+    if (r.adr >= EvBase && r.adr < EvBase + 32'h1_0000) begin
+      on_event_write(r);
+      return;
+    end
+    c = ring_of(r.adr, i, st);
+    if (c >= 0 && st) on_status(c, i, r.dat);
+  endtask
+
+  task automatic on_error(wb_req_t r);
+    int c, i;
+    bit st;
+    c = ring_of(r.adr, i, st);
+    if (c >= 0) chan_err[c] = 1;
+    for (int k = 0; k < NCh; k++) if (r.adr == ErrBase && k == 3) chan_err[3] = 1;
+  endtask
+
+  task automatic on_status(int c, int i, logic [31:0] s);
+    frame_t f;
+    logic [31:0] e;
+    int n;
+    stat_writes++;
+    st_acked[$sformatf("%0d.%0d", c, i)]++;
+    // After an error the channel may skip descriptors whose status was lost.
+    while (chan_err[c] && i != exp_idx[c] && exp_q[c].size() != 0) begin
+      void'(exp_q[c].pop_front());
+      lost[c]++;
+      exp_idx[c] = (exp_idx[c] + 1) % (1 << ring_log2[c]);
+    end
+    if (i != exp_idx[c]) begin
+      fail($sformatf("ch%0d: status for index %0d, expected %0d", c, i, exp_idx[c]));
+      return;
+    end
+    if (exp_q[c].size() == 0) begin
+      fail($sformatf("ch%0d: status with no frame", c));
+      return;
+    end
+    f = exp_q[c].pop_front();
+    e = exp_status(f, d_size[c][i]);
+    if (s !== e) fail($sformatf("ch%0d idx%0d: status %h, expected %h", c, i, s, e));
+    n = (f.len < d_size[c][i]) ? f.len : d_size[c][i];
+    for (int w = 0; w < (n + 3) / 4; w++) begin
+      logic [31:0] x, y;
+      x = '0;
+      for (int b = 0; b < 4; b++) if (4 * w + b < f.len) x[8*b+:8] = f.data[4*w+b];
+      y = mem_rd(d_buf[c][i] + 32'(4 * w));
+      if (x !== y) begin
+        fail($sformatf("ch%0d idx%0d word %0d: %h, expected %h", c, i, w, y, x));
+        break;
+      end
+    end
+    delivered[c]++;
+    d_armed[c][i] = 0;
+    exp_idx[c] = (exp_idx[c] + 1) % (1 << ring_log2[c]);
+    rearm_q.push_back(8 * c + i);
+    // Some channels get their descriptors back late, so their rings run empty.
+    rearm_t.push_back(cycle + ((c % 3 == 0) ? longint'($urandom_range(3000, 0)) :
+                                              longint'($urandom_range(100, 0))));
+  endtask
+
+  ////// Commands //////
+  dma_cmd_t cmd_q[$];
+  int cmd_sent = 0, cmd_done_n = 0;
+  int done_cnt[string];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      dma_cmd.valid <= 1'b0;
+    end else begin
+      if (dma_cmd.valid && dma_cmd.ready) begin
+        void'(cmd_q.pop_front());
+        cmd_sent++;
+      end
+      if ((!dma_cmd.valid || dma_cmd.ready) && cmd_q.size() > (dma_cmd.valid && dma_cmd.ready ?
+                                                                  0 : 0)) begin
+        dma_cmd.valid <= (cmd_q.size() != 0) && ($urandom_range(3, 0) != 0);
+        if (cmd_q.size() != 0) dma_cmd.data <= cmd_q[0];
+      end else if (!dma_cmd.valid || dma_cmd.ready) begin
+        dma_cmd.valid <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      dma_cmd_done.ready <= 1'b0;
+    end else begin
+      if (dma_cmd_done.valid && dma_cmd_done.ready) begin
+        dma_cmd_t d;
+        d = dma_cmd_done.data;
+        cmd_done_n++;
+        done_cnt[$sformatf("%0d.%0d.%0d", d.op, d.dir, d.chan)]++;
+      end
+      dma_cmd_done.ready <= ($urandom_range(3, 0) != 0);
+    end
+  end
+
+  task automatic send_cmd(dma_op_e op, int c);
+    cmd_q.push_back('{op: op, dir: 1'b0, chan: ChanW'(c)});
+  endtask
+
+  task automatic wait_done(dma_op_e op, int c);
+    string k;
+    k = $sformatf("%0d.%0d.%0d", op, 0, c);
+    while (!done_cnt.exists(k) || done_cnt[k] == 0) @(posedge clk);
+    done_cnt[k]--;
+  endtask
+
+  ////// Events and event writes //////
+  int ev_n = 0, ev_frame = 0, ev_empty = 0, ev_buserr[NCh], ev_written = 0, ev_done = 0;
+  int ev_err_exp = 0, ev_err_got = 0;
+  bit ev_exp_err[$];
+  typedef struct {
+    logic [31:0] addr;
+    logic [31:0] data;
+    bit          dep_valid;
+    logic [TagW-1:0] dep_tag;
+  } evw_t;
+  evw_t evw_q[$];
+  int reset_req[$];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ev_dma.ready <= 1'b0;
+    end else begin
+      if (ev_dma.valid && ev_dma.ready) begin
+        event_t e;
+        evw_t w;
+        e = ev_dma.data;
+        ev_n++;
+        if (e.dir != 1'b0) fail("event for transmit");
+        case (e.ev_type)
+          EvFrameDone: begin
+            ev_frame++;
+            if (!e.fenced) fail("FRAME_DONE not fenced");
+            if (!frame_ev[e.chan]) fail("FRAME_DONE with FRAME_EV = 0");
+          end
+          EvRingEmpty: begin
+            ev_empty++;
+            need_kick[e.chan] = 1;
+          end
+          EvBusErr: begin
+            ev_buserr[e.chan]++;
+            chan_err[e.chan] = 1;
+            reset_req.push_back(int'(e.chan));
+          end
+          default: fail($sformatf("unexpected event type %0d", e.ev_type));
+        endcase
+        w.addr = EvBase + 32'(4 * ev_written);
+        w.data = {1'b1, e.ev_type, e.dir, e.chan, e.info};
+        w.dep_valid = e.fenced;
+        w.dep_tag = e.fence_tag;
+        // One event write fails, to check done_err.
+        if (ev_written == 10) begin
+          err_once.push_back(w.addr);
+          ev_exp_err.push_back(1);
+          ev_err_exp++;
+        end else begin
+          ev_exp_err.push_back(0);
+        end
+        ev_written++;
+        evw_q.push_back(w);
+      end
+      ev_dma.ready <= ($urandom_range(3, 0) != 0);
+    end
+  end
+
+  // The event unit's writes: fenced on the status write they report.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ev_wr.valid <= 1'b0;
+    end else begin
+      if (ev_wr.valid && ev_wr.ready) void'(evw_q.pop_front());
+      if (!ev_wr.valid || ev_wr.ready) begin
+        if (evw_q.size() > (ev_wr.valid && ev_wr.ready ? 1 : 0) || (!(ev_wr.valid &&
+            ev_wr.ready) && evw_q.size() != 0)) begin
+          evw_t w;
+          w = (ev_wr.valid && ev_wr.ready) ? evw_q[1] : evw_q[0];
+          ev_wr.valid <= 1'b1;
+          ev_wr.addr <= w.addr;
+          ev_wr.data <= w.data;
+          ev_wr.dep_valid <= w.dep_valid;
+          ev_wr.dep_tag <= w.dep_tag;
+        end else begin
+          ev_wr.valid <= 1'b0;
+        end
+      end
+      if (ev_wr.done_valid) begin
+        bit x;
+        x = ev_exp_err.pop_front();
+        ev_done++;
+        if (ev_wr.done_err) ev_err_got++;
+        if (ev_wr.done_err != x) fail("event write result out of order or wrong");
+      end
+    end
+  end
+
+  // An event write lands: a FRAME_DONE must follow its status write's acknowledge.
+  task automatic on_event_write(wb_req_t r);
+    int c, i;
+    string k;
+    if (r.dat[30:27] != 4'(EvFrameDone)) return;
+    c = int'(r.dat[25:16]);
+    i = int'(r.dat[11:0]);
+    k = $sformatf("%0d.%0d", c, i);
+    if (!ev_seen.exists(k)) ev_seen[k] = 0;
+    ev_seen[k]++;
+    if (!st_acked.exists(k) || st_acked[k] < ev_seen[k])
+      fail($sformatf("FRAME_DONE ch%0d idx%0d written before its status", c, i));
+  endtask
+
+  ////// Register window //////
+  logic [31:0] rd_data;
+  task automatic reg_access(bit we, logic [15:0] a, logic [31:0] d, output logic [31:0] q);
+    @(posedge clk);
+    dma_bus.req <= 1'b1;
+    dma_bus.we <= we;
+    dma_bus.addr <= a;
+    dma_bus.wdata <= d;
+    do @(posedge clk); while (!dma_bus.gnt);
+    dma_bus.req <= 1'b0;
+    while (!dma_bus.rvalid) @(posedge clk);
+    q = dma_bus.rdata;
+  endtask
+
+  function automatic logic [15:0] cfg_addr(bit status, int c, int w);
+    return {2'b00, status, 1'b0, 10'(c), 2'(w)};
+  endfunction
+
+  task automatic configure(int c);
+    logic [31:0] q;
+    reg_access(1, cfg_addr(0, c, 0), {30'b0, frame_ev[c], 1'b0}, q);
+    reg_access(1, cfg_addr(0, c, 1), 32'(base_unit[c]) | (32'(units[c]) << 10) |
+               (32'(thresh[c]) << 22), q);
+    reg_access(1, cfg_addr(0, c, 2), RingBase + 32'(256 * c), q);
+    reg_access(1, cfg_addr(0, c, 3), 32'(ring_log2[c]), q);
+    reg_access(0, cfg_addr(0, c, 1), 0, q);
+    if (q !== (32'(base_unit[c]) | (32'(units[c]) << 10) | (32'(thresh[c]) << 22)))
+      fail($sformatf("ch%0d RX_POOL read back %h", c, q));
+    reg_access(0, cfg_addr(0, c, 2), 0, q);
+    if (q !== RingBase + 32'(256 * c)) fail($sformatf("ch%0d RX_RING read back %h", c, q));
+  endtask
+
+  task automatic init_ring(int c);
+    for (int i = 0; i < (1 << ring_log2[c]); i++) arm(c, i);
+    exp_idx[c] = 0;
+  endtask
+
+  // Channel reset after a bus error: quiesce, engine reset, clear, new ring, start.
+  task automatic reset_channel(int c);
+    eng_pause[c] = 1;
+    send_cmd(DmaQuiesce, c);
+    wait_done(DmaQuiesce, c);
+    // Engine part: drop its frame in flight and restart at word 0.
+    @(posedge clk);
+    lost[c] += exp_q[c].size();
+    exp_q[c].delete();
+    eng_words[c].delete();
+    eng_active[c] = 0;
+    eng_wp[c] = 0;
+    eng_rp_seen[c] = 0;
+    force rx_wp_mirror.wr_en = 1'b1;
+    force rx_wp_mirror.wr_chan = ChanW'(c);
+    force rx_wp_mirror.wr_data = '0;
+    @(posedge clk);
+    release rx_wp_mirror.wr_en;
+    release rx_wp_mirror.wr_chan;
+    release rx_wp_mirror.wr_data;
+    send_cmd(DmaClear, c);
+    wait_done(DmaClear, c);
+    // Remove re-arms of the old ring, then a fresh ring.
+    for (int k = rearm_q.size() - 1; k >= 0; k--) begin
+      if (rearm_q[k] / 8 == c) begin
+        rearm_q.delete(k);
+        rearm_t.delete(k);
+      end
+    end
+    chan_err[c] = 0;
+    init_ring(c);
+    send_cmd(DmaStart, c);
+    wait_done(DmaStart, c);
+    eng_pause[c] = 0;
+  endtask
+
+  ////// Sequence //////
+  int resets = 0;
+  initial begin
+    int total;
+    logic [31:0] q;
+    void'($value$plusargs("seed=%d", seed));
+    void'($urandom(seed));
+    dma_bus.req = 1'b0;
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    while (!(init_done_buf && init_done_dma)) @(posedge clk);
+    for (int c = 0; c < NCh; c++) begin
+      configure(c);
+      init_ring(c);
+    end
+    // The status write of channel 5, index 3, fails once.
+    err_once.push_back(desc_addr(5, 3) + 4);
+    for (int c = 0; c < NCh; c++) send_cmd(DmaStart, c);
+    fork
+      begin : rearm
+        forever begin
+          @(posedge clk);
+          for (int k = 0; k < rearm_q.size(); k++) begin
+            if (rearm_t[k] <= cycle) begin
+              int c, i;
+              c = rearm_q[k] / 8;
+              i = rearm_q[k] % 8;
+              rearm_q.delete(k);
+              rearm_t.delete(k);
+              arm(c, i);
+              if (need_kick[c] || $urandom_range(4, 0) == 0) begin
+                need_kick[c] = 0;
+                send_cmd(DmaKick, c);
+              end
+              break;
+            end
+          end
+        end
+      end
+      begin : resetter
+        forever begin
+          @(posedge clk);
+          if (reset_req.size() != 0) begin
+            int c;
+            c = reset_req.pop_front();
+            repeat ($urandom_range(200, 0)) @(posedge clk);
+            reset_channel(c);
+            resets++;
+          end
+        end
+      end
+      begin : watchdog
+        repeat (400000) @(posedge clk);
+        fail("timeout");
+      end
+      begin : finish
+        do begin
+          repeat (1000) @(posedge clk);
+          total = 0;
+          for (int c = 0; c < NCh; c++)
+            if (frames_made[c] == FramesPerCh && exp_q[c].size() == 0 && !eng_active[c]) total++;
+        end while (total != NCh || reset_req.size() != 0 || cmd_q.size() != 0);
+      end
+    join_any
+    disable fork;
+    repeat (200) @(posedge clk);
+    // Status registers: HEAD and BUS_ERR of each channel.
+    for (int c = 0; c < NCh; c++) begin
+      reg_access(0, cfg_addr(1, c, 0), 0, q);
+      if (q[17]) fail($sformatf("ch%0d BUS_ERR still set", c));
+    end
+    for (int c = 0; c < NCh; c++) begin
+      $display("ch%0d: frames %0d delivered %0d lost %0d bus_err %0d", c, frames_made[c],
+               delivered[c], lost[c], ev_buserr[c]);
+      if (delivered[c] + lost[c] != frames_made[c]) fail($sformatf("ch%0d frame count", c));
+      if ((c != 3 && c != 5) && (lost[c] != 0 || ev_buserr[c] != 0))
+        fail($sformatf("ch%0d lost frames without an error of its own", c));
+    end
+    if (ev_buserr[3] == 0 || ev_buserr[5] == 0) fail("injected bus errors not reported");
+    if (ev_done != ev_written) fail($sformatf("event writes %0d, results %0d", ev_written,
+                                              ev_done));
+    if (ev_err_got != ev_err_exp) fail("event write ERR not reported");
+    if (cmd_sent != cmd_done_n) fail($sformatf("commands %0d, completions %0d", cmd_sent,
+                                               cmd_done_n));
+    $display("cycles %0d busy %0d beats %0d status %0d events %0d (frame %0d empty %0d) resets %0d",
+             cycle, busy_cycles, beats, stat_writes, ev_n, ev_frame, ev_empty, resets);
+    if (errors == 0) $display("PASS");
+    else $display("FAIL: %0d errors", errors);
+    $finish(errors != 0);
+  end
+endmodule

@@ -1,0 +1,1095 @@
+// Build: verilator --binary --timing -j 8 --top-module tb_mdh_regs -Mdir build/regs_minimal -o simv rtl/cfg/mdh_cfg_minimal.sv rtl/mdh_pkg.sv rtl/if/*.sv rtl/regs/*.sv rtl/sva/mdh_regs_*.sv rtl/sva/mdh_cmd_*.sv rtl/sva/mdh_evq_*.sv dv/unit/regs/tb_regs_pkg.sv dv/unit/regs/tb_regs_[wcfe]*.sv dv/unit/regs/tb_mdh_regs.sv
+// Run:   build/regs_minimal/simv +seed=1   (line-card: the same with mdh_cfg_linecard.sv)
+`timescale 1ns / 1ps
+module tb_mdh_regs;
+  import mdh_pkg::*;
+  import tb_regs_pkg::*;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #6.25 clk = ~clk;
+
+  int errors = 0;
+  longint cycle = 0;
+  always @(posedge clk) cycle++;
+
+  function automatic void fail(string msg);
+    errors++;
+    $display("ERROR @%0d: %s", cycle, msg);
+  endfunction
+
+  ////// DUT: mdh_regs, mdh_cmd, mdh_evq wired as in mdh_top //////
+  logic wbs_cyc, wbs_stb, wbs_we, wbs_ack, wbs_err, wbs_stall;
+  logic [19:0] wbs_adr;
+  logic [31:0] wbs_dat_w, wbs_dat_r;
+  logic [3:0] wbs_sel;
+  logic enable, irq;
+  logic [H-1:0] rx_swap_req, tx_swap_req;
+  logic [H-1:0] rx_map_busy = '0, tx_map_busy = '0, aligned = '0, clk_ok = '0;
+  logic [H-1:0] fp_err = '0, txf_ufl = '0;
+  logic init_done = 1'b0;
+
+  mdh_regbus_if rx_map_bus ();
+  mdh_regbus_if tx_map_bus ();
+  mdh_regbus_if rx_cfg_bus ();
+  mdh_regbus_if tx_cfg_bus ();
+  mdh_regbus_if dma_bus ();
+  mdh_stream_if #(.data_t(cmd_t)) cmd_in ();
+  mdh_stream_if #(.data_t(cmd_t)) rx_tok ();
+  mdh_stream_if #(.data_t(cmd_t)) tx_tok ();
+  mdh_stream_if #(.data_t(cmd_t)) rx_tok_done ();
+  mdh_stream_if #(.data_t(cmd_t)) tx_tok_done ();
+  mdh_stream_if #(.data_t(dma_cmd_t)) dma_cmd ();
+  mdh_stream_if #(.data_t(dma_cmd_t)) dma_done ();
+  mdh_stream_if #(.data_t(event_t)) ev_src[6] ();
+  mdh_stream_if #(.data_t(event_t)) ev_cmd ();
+  mdh_fence_if ev_wr ();
+  mdh_evq_regs_if evq_regs ();
+
+  mdh_regs u_regs (
+    .clk_i        (clk),
+    .rst_ni       (rst_n),
+    .wbs_cyc_i    (wbs_cyc),
+    .wbs_stb_i    (wbs_stb),
+    .wbs_we_i     (wbs_we),
+    .wbs_adr_i    (wbs_adr),
+    .wbs_dat_i    (wbs_dat_w),
+    .wbs_sel_i    (wbs_sel),
+    .wbs_dat_o    (wbs_dat_r),
+    .wbs_ack_o    (wbs_ack),
+    .wbs_err_o    (wbs_err),
+    .wbs_stall_o  (wbs_stall),
+    .rx_map_bus   (rx_map_bus),
+    .tx_map_bus   (tx_map_bus),
+    .rx_cfg_bus   (rx_cfg_bus),
+    .tx_cfg_bus   (tx_cfg_bus),
+    .dma_bus      (dma_bus),
+    .cmd          (cmd_in),
+    .evq          (evq_regs),
+    .enable_o     (enable),
+    .rx_swap_req_o(rx_swap_req),
+    .tx_swap_req_o(tx_swap_req),
+    .rx_map_busy_i(rx_map_busy),
+    .tx_map_busy_i(tx_map_busy),
+    .aligned_i    (aligned),
+    .clk_ok_i     (clk_ok),
+    .fp_err_i     (fp_err),
+    .txf_ufl_i    (txf_ufl),
+    .init_done_i  (init_done)
+  );
+
+  mdh_cmd u_cmd (
+    .clk_i      (clk),
+    .rst_ni     (rst_n),
+    .cmd        (cmd_in),
+    .rx_tok     (rx_tok),
+    .tx_tok     (tx_tok),
+    .rx_tok_done(rx_tok_done),
+    .tx_tok_done(tx_tok_done),
+    .dma_cmd    (dma_cmd),
+    .dma_done   (dma_done),
+    .ev         (ev_cmd)
+  );
+
+  mdh_evq u_evq (
+    .clk_i    (clk),
+    .rst_ni   (rst_n),
+    .ev_hwy   (ev_src[0]),
+    .ev_rx_map(ev_src[1]),
+    .ev_tx_map(ev_src[2]),
+    .ev_rx    (ev_src[3]),
+    .ev_tx    (ev_src[4]),
+    .ev_dma   (ev_src[5]),
+    .ev_cmd   (ev_cmd),
+    .ev_wr    (ev_wr),
+    .regs     (evq_regs),
+    .irq_o    (irq)
+  );
+
+  ////// Models //////
+  tb_regs_wb u_wb (
+    .clk_i  (clk),
+    .rst_ni (rst_n),
+    .cyc_o  (wbs_cyc),
+    .stb_o  (wbs_stb),
+    .we_o   (wbs_we),
+    .adr_o  (wbs_adr),
+    .dat_o  (wbs_dat_w),
+    .sel_o  (wbs_sel),
+    .dat_i  (wbs_dat_r),
+    .ack_i  (wbs_ack),
+    .err_i  (wbs_err),
+    .stall_i(wbs_stall)
+  );
+
+  tb_regs_win #(.Bus(BRxMap)) u_win_rx_map (.clk_i(clk), .rst_ni(rst_n), .bus(rx_map_bus));
+  tb_regs_win #(.Bus(BTxMap)) u_win_tx_map (.clk_i(clk), .rst_ni(rst_n), .bus(tx_map_bus));
+  tb_regs_win #(.Bus(BRxCfg)) u_win_rx_cfg (.clk_i(clk), .rst_ni(rst_n), .bus(rx_cfg_bus));
+  tb_regs_win #(.Bus(BTxCfg)) u_win_tx_cfg (.clk_i(clk), .rst_ni(rst_n), .bus(tx_cfg_bus));
+  tb_regs_win #(.Bus(BDma)) u_win_dma (.clk_i(clk), .rst_ni(rst_n), .bus(dma_bus));
+
+  tb_regs_cpl #(.data_t(cmd_t)) u_rx_eng (.clk_i(clk), .rst_ni(rst_n), .in(rx_tok), .out(rx_tok_done));
+  tb_regs_cpl #(.data_t(cmd_t)) u_tx_eng (.clk_i(clk), .rst_ni(rst_n), .in(tx_tok), .out(tx_tok_done));
+  tb_regs_cpl #(.data_t(dma_cmd_t)) u_dma (.clk_i(clk), .rst_ni(rst_n), .in(dma_cmd), .out(dma_done));
+
+  tb_regs_fence u_fence (.clk_i(clk), .rst_ni(rst_n), .wr(ev_wr));
+
+  tb_regs_evsrc u_src0 (.clk_i(clk), .rst_ni(rst_n), .ev(ev_src[0]));
+  tb_regs_evsrc u_src1 (.clk_i(clk), .rst_ni(rst_n), .ev(ev_src[1]));
+  tb_regs_evsrc u_src2 (.clk_i(clk), .rst_ni(rst_n), .ev(ev_src[2]));
+  tb_regs_evsrc u_src3 (.clk_i(clk), .rst_ni(rst_n), .ev(ev_src[3]));
+  tb_regs_evsrc u_src4 (.clk_i(clk), .rst_ni(rst_n), .ev(ev_src[4]));
+  tb_regs_evsrc u_src5 (.clk_i(clk), .rst_ni(rst_n), .ev(ev_src[5]));
+
+  task automatic send_ev(int src, event_t e);
+    case (src)
+      0: u_src0.send(e);
+      1: u_src1.send(e);
+      2: u_src2.send(e);
+      3: u_src3.send(e);
+      4: u_src4.send(e);
+      default: u_src5.send(e);
+    endcase
+  endtask
+
+  function automatic int src_backlog();
+    return u_src0.q.size() + u_src1.q.size() + u_src2.q.size() + u_src3.q.size()
+        + u_src4.q.size() + u_src5.q.size();
+  endfunction
+
+  ////// Wishbone helpers //////
+  task automatic rd(bit [19:0] adr, output bit [31:0] d);
+    bit e;
+    u_wb.read(adr, d, e);
+    if (e) fail($sformatf("read 0x%05x answered ERR", adr));
+  endtask
+
+  task automatic wr(bit [19:0] adr, bit [31:0] d);
+    bit e;
+    u_wb.write(adr, d, e);
+    if (e) fail($sformatf("write 0x%05x answered ERR", adr));
+  endtask
+
+  task automatic expect_rd(bit [19:0] adr, bit [31:0] exp, bit [31:0] mask, string what);
+    bit [31:0] d;
+    rd(adr, d);
+    if ((d & mask) != (exp & mask)) fail($sformatf("%s: read 0x%08x, expected 0x%08x", what, d, exp));
+  endtask
+
+  ////// Swap pulse counters //////
+  int swap_cnt_rx[H], swap_cnt_tx[H];
+  always @(posedge clk) begin
+    for (int h = 0; h < H; h++) begin
+      if (rx_swap_req[h]) swap_cnt_rx[h]++;
+      if (tx_swap_req[h]) swap_cnt_tx[h]++;
+    end
+  end
+
+  ////// Command checker //////
+  // Every command taken is followed per its plan: per {dir, chan} and per unit, items
+  // appear in command order; a step starts only after the previous step completed;
+  // CMD_DONE only after every completion; a reset ends the channel's stops and aborts.
+  localparam int MaxCmd = 4096;
+  cmd_op_e c_op[MaxCmd];
+  bit c_dir[MaxCmd];
+  int c_chan[MaxCmd];
+  plan_t c_plan[MaxCmd];
+  bit [2:0] c_tok_iss[MaxCmd], c_dma_iss[MaxCmd], c_tok_cpl[MaxCmd], c_dma_cpl[MaxCmd];
+  bit c_cancel[MaxCmd], c_opt[MaxCmd], c_posted[MaxCmd];
+  longint c_take_t[MaxCmd], c_post_t[MaxCmd];
+  int n_cmd = 0;
+  int n_cmd_done = 0;
+  int chq[2048][$];
+  int tokf[2048][$];
+  int dmaf[2048][$];
+  int lo_arm_key = -1;
+  bit lo_tok_perm[2048], lo_dma_perm[2048];
+
+  function automatic int ckey(bit dir, int chan);
+    return (int'(dir) << 10) | chan;
+  endfunction
+
+  function automatic bit step_done(int id, int s);
+    return (!c_plan[id].tok[s] || c_tok_cpl[id][s]) && (c_plan[id].dma[s] == 0 || c_dma_cpl[id][s]);
+  endfunction
+
+  function automatic bit all_done(int id);
+    for (int s = 0; s < c_plan[id].n; s++) if (!step_done(id, s)) return 0;
+    return 1;
+  endfunction
+
+  // Which command an issued item belongs to: id*4 + step, or -1.
+  function automatic int attribute(bit is_dma, int key, int op, bit perm);
+    foreach (chq[key][k]) begin
+      int id, s0;
+      bit pre;
+      id = chq[key][k];
+      s0 = -1;
+      for (int s = 0; s < c_plan[id].n; s++) begin
+        if (s0 < 0 && (is_dma ? (c_plan[id].dma[s] != 0 && !c_dma_iss[id][s])
+                              : (c_plan[id].tok[s] && !c_tok_iss[id][s]))) s0 = s;
+      end
+      if (s0 < 0) continue;
+      pre = 1;
+      for (int s = 0; s < s0; s++) if (!step_done(id, s)) pre = 0;
+      if ((is_dma ? c_plan[id].dma[s0] : int'(c_op[id])) != op) pre = 0;
+      if (c_cancel[id]) begin
+        if (perm && pre) return id * 4 + s0;
+        continue;
+      end
+      return pre ? id * 4 + s0 : -1;
+    end
+    return -1;
+  endfunction
+
+  function automatic void dump_key(int key);
+    for (int k = 0; k < chq[key].size(); k++) begin
+      int id;
+      id = chq[key][k];
+      $display("  id %0d op %0d take %0d cancel %0d opt %0d tok_iss %b tok_cpl %b dma_iss %b dma_cpl %b",
+               id, c_op[id], c_take_t[id], c_cancel[id], c_opt[id], c_tok_iss[id], c_tok_cpl[id],
+               c_dma_iss[id], c_dma_cpl[id]);
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      // Leftovers: the item in an output register when a reset was taken may still go out.
+      if (lo_arm_key >= 0) begin
+        if (lo_arm_key[10] ? tx_tok.valid && ckey(tx_tok.data.dir, int'(tx_tok.data.chan)) == lo_arm_key
+                           : rx_tok.valid && ckey(rx_tok.data.dir, int'(rx_tok.data.chan)) == lo_arm_key)
+          lo_tok_perm[lo_arm_key] = 1;
+        if (dma_cmd.valid && ckey(dma_cmd.data.dir, int'(dma_cmd.data.chan)) == lo_arm_key)
+          lo_dma_perm[lo_arm_key] = 1;
+        lo_arm_key = -1;
+      end
+      // Issued items.
+      for (int d = 0; d < 2; d++) begin
+        bit v;
+        cmd_t t;
+        v = (d == 1) ? (tx_tok.valid && tx_tok.ready) : (rx_tok.valid && rx_tok.ready);
+        t = (d == 1) ? tx_tok.data : rx_tok.data;
+        if (v) begin
+          int key, it;
+          key = ckey(t.dir, int'(t.chan));
+          if (t.dir != d[0]) fail("token on the wrong engine");
+          it = attribute(0, key, int'(t.op), lo_tok_perm[key]);
+          lo_tok_perm[key] = 0;
+          if (it < 0) begin
+            fail($sformatf("unexpected token op %0d dir %0d chan %0d", t.op, t.dir, t.chan));
+            dump_key(key);
+          end
+          else begin
+            c_tok_iss[it/4][it%4] = 1;
+            tokf[key].push_back(it);
+          end
+        end
+      end
+      if (dma_cmd.valid && dma_cmd.ready) begin
+        int key, it;
+        key = ckey(dma_cmd.data.dir, int'(dma_cmd.data.chan));
+        it = attribute(1, key, int'(dma_cmd.data.op), lo_dma_perm[key]);
+        lo_dma_perm[key] = 0;
+        if (it < 0) fail($sformatf("unexpected DMA op %0d dir %0d chan %0d", dma_cmd.data.op,
+                                   dma_cmd.data.dir, dma_cmd.data.chan));
+        else begin
+          c_dma_iss[it/4][it%4] = 1;
+          dmaf[key].push_back(it);
+        end
+      end
+      // CMD_DONE.
+      if (ev_cmd.valid && ev_cmd.ready) begin
+        int key, found;
+        event_t e;
+        e = ev_cmd.data;
+        key = ckey(e.dir, int'(e.chan));
+        found = -1;
+        if (e.ev_type != EvCmdDone || e.fenced || e.info[15:3] != 0) fail("malformed CMD_DONE");
+        foreach (chq[key][k]) begin
+          int id;
+          id = chq[key][k];
+          if (found < 0 && !c_posted[id] && !c_cancel[id] && int'(c_op[id]) == int'(e.info[2:0])
+              && all_done(id)) found = k;
+        end
+        if (found < 0) fail($sformatf("CMD_DONE op %0d dir %0d chan %0d without a finished command",
+                                      e.info[2:0], e.dir, e.chan));
+        else begin
+          c_posted[chq[key][found]] = 1;
+          c_post_t[chq[key][found]] = cycle;
+          chq[key].delete(found);
+          n_cmd_done++;
+        end
+      end
+      // Completions.
+      for (int u = 0; u < 3; u++) begin
+        bit v;
+        int key, op;
+        v = (u == 0) ? rx_tok_done.valid && rx_tok_done.ready :
+            (u == 1) ? tx_tok_done.valid && tx_tok_done.ready : dma_done.valid && dma_done.ready;
+        if (v) begin
+          int it;
+          if (u == 0) begin
+            key = ckey(rx_tok_done.data.dir, int'(rx_tok_done.data.chan));
+            op  = int'(rx_tok_done.data.op);
+          end else if (u == 1) begin
+            key = ckey(tx_tok_done.data.dir, int'(tx_tok_done.data.chan));
+            op  = int'(tx_tok_done.data.op);
+          end else begin
+            key = ckey(dma_done.data.dir, int'(dma_done.data.chan));
+            op  = int'(dma_done.data.op);
+          end
+          if ((u < 2 ? tokf[key].size() : dmaf[key].size()) == 0) fail("completion without an item");
+          else begin
+            it = (u < 2) ? tokf[key].pop_front() : dmaf[key].pop_front();
+            if (u < 2) c_tok_cpl[it/4][it%4] = 1;
+            else c_dma_cpl[it/4][it%4] = 1;
+          end
+        end
+      end
+      // Commands taken.
+      if (cmd_in.valid && cmd_in.ready) begin
+        int id, key;
+        id = n_cmd++;
+        key = ckey(cmd_in.data.dir, int'(cmd_in.data.chan));
+        c_op[id] = cmd_in.data.op;
+        c_dir[id] = cmd_in.data.dir;
+        c_chan[id] = int'(cmd_in.data.chan);
+        c_plan[id] = cmd_plan(cmd_in.data.op, cmd_in.data.dir);
+        c_take_t[id] = cycle;
+        if (cmd_in.data.op == CmdReset) begin
+          foreach (chq[key][k]) begin
+            int j;
+            j = chq[key][k];
+            if ((c_op[j] == CmdStop || c_op[j] == CmdAbort) && !c_posted[j] && !c_cancel[j]) begin
+              if (all_done(j)) c_opt[j] = 1;
+              else c_cancel[j] = 1;
+            end
+          end
+          lo_arm_key = key;
+        end
+        chq[key].push_back(id);
+      end
+    end
+  end
+
+  ////// Event-queue checker //////
+  // Each entry written: address and PHASE from its index, content equal to the next
+  // event of its source (events skipped were dropped), fence taken from the event.
+  // EQ_LOST = drops + holes - N of the OVERFLOW events written.
+  typedef struct packed {
+    logic stale;
+    logic ovf;
+    logic [15:0] n;
+    logic [31:0] addr;
+    logic [31:0] data;
+  } prec_t;
+  event_t srcq[7][$];
+  prec_t pushq[$];
+  int ev_acc = 0, ev_written = 0, ev_dropped = 0, ev_holes = 0, ovf_sub = 0, ovf_events = 0;
+  int k_live = 0;
+  bit next_push_stale = 0;
+  bit loa_expect = 0;
+  bit [15:0] last_ovf_n;
+  int hole_addr[bit [31:0]];
+  bit [31:0] last_push_addr;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      // Answers, in push order.
+      if (ev_wr.done_valid) begin
+        prec_t r;
+        if (pushq.size() == 0) fail("event write answer without a write");
+        else begin
+          r = pushq.pop_front();
+          if (r.stale) begin
+            if (r.ovf) ovf_sub += int'(r.n);
+          end else begin
+            if (ev_wr.done_err) begin
+              ev_holes++;
+              hole_addr[r.addr] = 1;
+            end else if (r.ovf) ovf_sub += int'(r.n);
+            if (!ev_wr.done_err && hole_addr.exists(r.addr)) hole_addr.delete(r.addr);
+          end
+        end
+      end
+      // Writes pushed.
+      if (ev_wr.valid && ev_wr.ready) begin
+        prec_t r;
+        event_t e;
+        bit [31:0] exp_addr;
+        int sz, src, found;
+        r.stale = next_push_stale;
+        r.addr = ev_wr.addr;
+        r.data = ev_wr.data;
+        r.ovf = (ev_wr.data[30:27] == 4'(EvOverflow));
+        r.n = ev_wr.data[15:0];
+        next_push_stale = 0;
+        sz = int'(evq_regs.eq_size);
+        if (!r.stale) begin
+          exp_addr = {evq_regs.eq_base, 2'b00} + 32'(4 * (k_live % (1 << sz)));
+          if (ev_wr.addr != exp_addr) fail($sformatf("event %0d at 0x%08x, expected 0x%08x", k_live,
+                                                     ev_wr.addr, exp_addr));
+          if (ev_wr.data[31] != (((k_live >> sz) & 1) == 0))
+            fail($sformatf("event %0d PHASE %0d", k_live, ev_wr.data[31]));
+          k_live++;
+        end
+        last_push_addr = ev_wr.addr;
+        e.ev_type = ev_type_e'(ev_wr.data[30:27]);
+        e.dir = ev_wr.data[26];
+        e.chan = ev_wr.data[25:16];
+        e.info = ev_wr.data[15:0];
+        if (r.ovf) begin
+          ovf_events++;
+          last_ovf_n = r.n;
+          if (ev_wr.dep_valid) fail("OVERFLOW entry fenced");
+          if (r.n == 0) fail("OVERFLOW entry with N = 0");
+        end else begin
+          src = (e.ev_type == EvCmdDone) ? 6 : int'(e.chan[9:7]);
+          found = -1;
+          foreach (srcq[src][k]) begin
+            event_t s;
+            s = srcq[src][k];
+            if (found < 0 && s.ev_type == e.ev_type && s.dir == e.dir && s.chan == e.chan
+                && s.info == e.info && s.fenced == ev_wr.dep_valid
+                && (!s.fenced || s.fence_tag == ev_wr.dep_tag)) found = k;
+          end
+          if (found < 0) fail($sformatf("event entry 0x%08x from no source", ev_wr.data));
+          else begin
+            ev_dropped += found;
+            for (int k = 0; k <= found; k++) void'(srcq[src].pop_front());
+            ev_written++;
+          end
+        end
+        pushq.push_back(r);
+      end
+      // Reconfiguration: indices restart; writes in flight belong to the old queue.
+      if (evq_regs.eq_cfg_wr) begin
+        for (int i = 0; i < pushq.size(); i++) pushq[i].stale = 1;
+        if (ev_wr.valid && !ev_wr.ready) next_push_stale = 1;
+        k_live = 0;
+      end
+      // Events accepted from the sources.
+      for (int i = 0; i < 6; i++) begin
+        bit v;
+        event_t e;
+        case (i)
+          0: begin v = ev_src[0].valid && ev_src[0].ready; e = ev_src[0].data; end
+          1: begin v = ev_src[1].valid && ev_src[1].ready; e = ev_src[1].data; end
+          2: begin v = ev_src[2].valid && ev_src[2].ready; e = ev_src[2].data; end
+          3: begin v = ev_src[3].valid && ev_src[3].ready; e = ev_src[3].data; end
+          4: begin v = ev_src[4].valid && ev_src[4].ready; e = ev_src[4].data; end
+          default: begin v = ev_src[5].valid && ev_src[5].ready; e = ev_src[5].data; end
+        endcase
+        if (v) begin
+          srcq[i].push_back(e);
+          ev_acc++;
+          if (e.ev_type == EvLoa && e.info[0]) loa_expect = 1;
+        end
+      end
+      if (ev_cmd.valid && ev_cmd.ready) begin
+        srcq[6].push_back(ev_cmd.data);
+        ev_acc++;
+      end
+    end
+  end
+
+  function automatic int lost_expect();
+    int pending;
+    pending = 0;
+    for (int i = 0; i < 7; i++) pending += srcq[i].size();
+    return ev_dropped + pending + ev_holes - ovf_sub;
+  endfunction
+
+  ////// Stimulus helpers //////
+  int ev_seq[6];
+  function automatic event_t mk_ev(int src, bit loa = 0);
+    event_t e;
+    ev_type_e types[9] = '{EvFrameDone, EvRingEmpty, EvUnderrun, EvLost, EvBusErr, EvMapSwapped,
+                           EvLoa, EvClkLoss, EvTxfUfl};
+    e.ev_type = loa ? EvLoa : types[$urandom_range(8)];
+    e.dir = 1'($urandom_range(1));
+    e.chan = {3'(src), 7'(ev_seq[src])};
+    e.info = 16'(ev_seq[src]);
+    e.fenced = 1'($urandom_range(1));
+    e.fence_tag = TagW'($urandom);
+    ev_seq[src]++;
+    return e;
+  endfunction
+
+  task automatic wait_evq_quiet();
+    int quiet;
+    quiet = 0;
+    while (quiet < 60) begin
+      @(posedge clk);
+      if (src_backlog() == 0 && !ev_wr.valid && u_fence.n_done == u_fence.n_acc
+          && !(|{ev_src[0].valid, ev_src[1].valid, ev_src[2].valid, ev_src[3].valid,
+                 ev_src[4].valid, ev_src[5].valid, ev_cmd.valid})) quiet++;
+      else quiet = 0;
+    end
+  endtask
+
+  task automatic eq_config(bit [31:0] base, int size);
+    wr(20'h00030, base);
+    wr(20'h00034, 32'(size));
+  endtask
+
+  ////// Test: accesses while the reset sweep runs //////
+  task automatic test_init_stall();
+    bit [31:0] d;
+    int n0;
+    expect_rd(20'h00010, 32'h1, 32'h3, "STATUS.INIT_BUSY during the sweep");
+    n0 = u_wb.n_rsp;
+    u_wb.post(1'b0, 20'h10000, '0, 4'hF);
+    u_wb.post(1'b0, 20'h00000, '0, 4'hF);
+    repeat (100) @(posedge clk);
+    if (u_wb.n_rsp != n0) fail("window access answered during the reset sweep");
+    if (u_wb.n_acc != n0) fail("window access accepted during the reset sweep");
+    init_done = 1'b1;
+    u_wb.wait_idle();
+    d = u_wb.rspq[u_wb.rspq.size()-2].dat;
+    if (d != win_default(BRxMap, 0)) fail("map read after the sweep");
+    if (u_wb.rspq[u_wb.rspq.size()-1].dat != 32'h4D444843) fail("ID after the window read");
+    expect_rd(20'h00010, 32'h0, 32'h3, "STATUS after the sweep");
+  endtask
+
+  ////// Test: random pipelined accesses to every register and window //////
+  bit m_enable;
+  bit [29:0] m_base;
+  bit [3:0] m_size;
+  bit [15:0] m_cons, m_cc, m_ct;
+  bit [3:0] m_irq_en;
+  int m_map_wr_err, m_swap_rx[H], m_swap_tx[H];
+  bit [31:0] wref[int];
+
+  function automatic void glob_model(bit we, int word, bit [31:0] d, output bit err,
+                                     output bit [31:0] rdat, output bit [31:0] mask);
+    err  = 0;
+    rdat = 0;
+    mask = '1;
+    case (word)
+      'h00: begin rdat = 32'h4D444843; err = we; end
+      'h01: begin rdat = 32'h00000100; err = we; end
+      'h02: begin rdat = {16'(C), 8'(S / 4), 8'(H)}; err = we; end
+      'h03: begin if (we) m_enable = d[0]; rdat = 32'(m_enable); end
+      'h04: begin rdat = 0; err = we; end
+      'h05: rdat = 0;
+      'h06: if (we) for (int h = 0; h < H; h++) begin
+          if (d[h] == 1'b1) m_swap_rx[h]++;
+          if (d[16+h] == 1'b1) m_swap_tx[h]++;
+        end
+      'h07: begin rdat = {16'(tx_map_busy), 16'(rx_map_busy)}; err = we; end
+      'h08: begin rdat = {16'(clk_ok), 16'(aligned)}; err = we; end
+      'h09: rdat = 0;
+      'h0A: begin err = we; mask = 0; end
+      'h0C: begin if (we) begin m_base = d[31:2]; m_cons = 0; end rdat = {m_base, 2'b00}; end
+      'h0D: begin if (we) begin m_size = d[3:0]; m_cons = 0; end rdat = 32'(m_size); end
+      'h0E: begin rdat = 0; err = we; end
+      'h0F: begin if (we) m_cons = d[15:0]; rdat = 32'(m_cons); end
+      'h10: begin rdat = 0; err = we; end
+      'h11: begin rdat = 0; mask = 32'hE; end
+      'h12: begin if (we) m_irq_en = d[3:0]; rdat = 32'(m_irq_en); end
+      'h13: begin if (we) m_cc = d[15:0]; rdat = 32'(m_cc); end
+      'h14: begin if (we) m_ct = d[15:0]; rdat = 32'(m_ct); end
+      default: err = 1;
+    endcase
+    if (we) rdat = 0;
+  endfunction
+
+  function automatic bit [19:0] rand_adr();
+    int r, idxw, off, ch;
+    bit [19:0] a;
+    idxw = log2i(H) + log2i(S);
+    r = $urandom_range(99);
+    if (r < 35) a = 20'(4 * $urandom_range(63));
+    else if (r < 65) begin
+      if ($urandom_range(99) < 85)
+        off = ($urandom_range(1) << idxw) | ($urandom_range(H - 1) << log2i(S)) | $urandom_range(S - 1);
+      else off = $urandom_range(4095);
+      a = ((r < 50) ? 20'h10000 : 20'h14000) + 20'(4 * off);
+    end else if (r < 85) begin
+      ch = ($urandom_range(99) < 90) ? $urandom_range(C - 1) : $urandom_range(1023);
+      a = 20'h40000 + 20'(32 * ch + 4 * $urandom_range(7));
+    end else if (r < 96) begin
+      ch = ($urandom_range(99) < 90) ? $urandom_range(C - 1) : $urandom_range(1023);
+      a = 20'h50000 + 20'(16 * ch + 4 * $urandom_range(3));
+    end else begin
+      a = 20'($urandom);  // anywhere: mostly unmapped
+    end
+    return a | 20'($urandom_range(3));
+  endfunction
+
+  task automatic test_regs_random(int n);
+    typedef struct packed {
+      logic err;
+      logic [31:0] dat;
+      logic [31:0] mask;
+      logic [19:0] adr;
+      logic we;
+    } exp_t;
+    exp_t expq[$];
+    int base;
+    u_wb.wait_idle();
+    base = u_wb.rspq.size();
+    m_base = '0;
+    m_size = 4'd4;
+    m_cons = '0;
+    m_enable = 0;
+    m_irq_en = 0;
+    m_cc = 0;
+    m_ct = 0;
+    for (int i = 0; i < n; i++) begin
+      bit we;
+      bit [19:0] adr;
+      bit [31:0] d, rdat, mask;
+      bit [3:0] sel;
+      bit err;
+      acc_t a;
+      adr = rand_adr();
+      we = 1'($urandom_range(1));
+      d = $urandom;
+      sel = ($urandom_range(99) < 4) ? 4'($urandom_range(14)) : 4'hF;
+      if (adr < 20'h100 && adr[7:2] == 6'h05) we = 0;  // commands have their own test
+      a = decode(adr, we, sel);
+      mask = '1;
+      rdat = 0;
+      err = 0;
+      if (a.local_err) err = 1;
+      else if (a.glob) glob_model(we, a.word, d, err, rdat, mask);
+      else if (we) begin
+        int k0, k1;
+        k0 = a.bus0 * 65536 + a.addr0;
+        k1 = a.bus1 * 65536 + a.addr1;
+        err = win_err(a.bus0, a.addr0) || (a.nbus == 2 && win_err(a.bus1, a.addr1));
+        if (!win_err(a.bus0, a.addr0)) wref[k0] = d;
+        else if (a.bus0 <= BTxMap) m_map_wr_err++;
+        if (a.nbus == 2 && !win_err(a.bus1, a.addr1)) wref[k1] = d;
+      end else begin
+        int k0;
+        k0 = a.bus0 * 65536 + a.addr0;
+        err = win_err(a.bus0, a.addr0);
+        rdat = err ? 0 : (wref.exists(k0) ? wref[k0] : win_default(a.bus0, a.addr0));
+      end
+      if (err) rdat = 0;
+      expq.push_back('{err: err, dat: rdat, mask: mask, adr: adr, we: we});
+      u_wb.post(we, adr, d, sel);
+    end
+    u_wb.wait_idle();
+    for (int i = 0; i < n; i++) begin
+      exp_t x;
+      x = expq[i];
+      if (u_wb.rspq[base+i].err != x.err)
+        fail($sformatf("access %0d (%s 0x%05x): ERR %0d, expected %0d", i, x.we ? "wr" : "rd", x.adr,
+                       u_wb.rspq[base+i].err, x.err));
+      else if ((u_wb.rspq[base+i].dat & x.mask) != (x.dat & x.mask))
+        fail($sformatf("access %0d (%s 0x%05x): data 0x%08x, expected 0x%08x", i, x.we ? "wr" : "rd",
+                       x.adr, u_wb.rspq[base+i].dat, x.dat));
+    end
+    // Window contents: exactly the words written, at the addresses of the register map.
+    begin
+      int cnt[5];
+      cnt = '{0, 0, 0, 0, 0};
+      foreach (wref[k]) begin
+        bit [31:0] got;
+        int b, ad;
+        b = k / 65536;
+        ad = k % 65536;
+        cnt[b]++;
+        case (b)
+          BRxMap: got = u_win_rx_map.mem.exists(ad) ? u_win_rx_map.mem[ad] : 32'hDEAD;
+          BTxMap: got = u_win_tx_map.mem.exists(ad) ? u_win_tx_map.mem[ad] : 32'hDEAD;
+          BRxCfg: got = u_win_rx_cfg.mem.exists(ad) ? u_win_rx_cfg.mem[ad] : 32'hDEAD;
+          BTxCfg: got = u_win_tx_cfg.mem.exists(ad) ? u_win_tx_cfg.mem[ad] : 32'hDEAD;
+          default: got = u_win_dma.mem.exists(ad) ? u_win_dma.mem[ad] : 32'hDEAD;
+        endcase
+        if (got != wref[k]) fail($sformatf("window %0d word 0x%04x holds 0x%08x, expected 0x%08x", b,
+                                           ad, got, wref[k]));
+      end
+      if (cnt[0] != u_win_rx_map.mem.size() || cnt[1] != u_win_tx_map.mem.size()
+          || cnt[2] != u_win_rx_cfg.mem.size() || cnt[3] != u_win_tx_cfg.mem.size()
+          || cnt[4] != u_win_dma.mem.size()) fail("a window holds words never written there");
+    end
+    for (int h = 0; h < H; h++) begin
+      if (swap_cnt_rx[h] != m_swap_rx[h] || swap_cnt_tx[h] != m_swap_tx[h])
+        fail($sformatf("MAP_SWAP pulses on highway %0d: %0d/%0d, expected %0d/%0d", h,
+                       swap_cnt_rx[h], swap_cnt_tx[h], m_swap_rx[h], m_swap_tx[h]));
+    end
+    expect_rd(20'h00028, 32'(m_map_wr_err), '1, "MAP_WR_ERR");
+    if (enable != m_enable) fail("CTRL.ENABLE output");
+    $display("regs_random: %0d accesses, %0d window words, %0d stalled cycles", n, wref.size(),
+             u_wb.stall_cycles);
+  endtask
+
+  ////// Test: status inputs and HWY_ERR //////
+  task automatic test_status();
+    bit [H-1:0] v;
+    v = H'($urandom);
+    rx_map_busy = v;
+    tx_map_busy = ~v;
+    aligned = H'($urandom);
+    clk_ok = H'($urandom);
+    repeat (2) @(posedge clk);
+    expect_rd(20'h0001C, {16'(tx_map_busy), 16'(rx_map_busy)}, '1, "MAP_BUSY");
+    expect_rd(20'h00020, {16'(clk_ok), 16'(aligned)}, '1, "HWY_STATUS");
+    @(posedge clk);
+    fp_err <= H'(2);
+    txf_ufl <= H'(1);
+    @(posedge clk);
+    fp_err <= '0;
+    txf_ufl <= '0;
+    expect_rd(20'h00024, 32'h0001_0002, '1, "HWY_ERR set");
+    wr(20'h00024, 32'h0000_0002);
+    expect_rd(20'h00024, 32'h0001_0000, '1, "HWY_ERR after W1C of FP_ERR");
+    wr(20'h00024, 32'hFFFF_FFFF);
+    expect_rd(20'h00024, 32'h0, '1, "HWY_ERR cleared");
+  endtask
+
+  ////// Test: commands //////
+  task automatic post_cmd(cmd_op_e op, bit dir, int chan, ref bit exp_err[$]);
+    u_wb.post(1'b1, 20'h00014, {6'b0, 10'(chan), 7'b0, dir, 5'b0, 3'(op)}, 4'hF);
+    exp_err.push_back(0);
+  endtask
+
+  task automatic check_cmd_rsp(int base, ref bit exp_err[$]);
+    u_wb.wait_idle();
+    foreach (exp_err[i]) begin
+      if (u_wb.rspq[base+i].err != exp_err[i])
+        fail($sformatf("CMD write %0d: ERR %0d, expected %0d", i, u_wb.rspq[base+i].err, exp_err[i]));
+    end
+  endtask
+
+  task automatic wait_cmds_done(int limit);
+    int t;
+    t = 0;
+    while (t < limit) begin
+      bit busy;
+      @(posedge clk);
+      t++;
+      busy = (u_wb.n_rsp != u_wb.n_posted) || cmd_in.valid;
+      for (int i = 0; i < n_cmd; i++) if (!c_posted[i] && !c_cancel[i] && !c_opt[i]) busy = 1;
+      if (!busy) break;
+    end
+    if (t >= limit) fail("commands did not finish");
+  endtask
+
+  task automatic test_cmd_random(int n);
+    bit exp_err[$];
+    int base, chans[3], first;
+    chans = '{0, 1, C - 1};
+    u_wb.wait_idle();
+    base = u_wb.rspq.size();
+    first = n_cmd;
+    for (int i = 0; i < n; i++) begin
+      int r;
+      cmd_op_e op;
+      r = $urandom_range(99);
+      if (r < 3) begin
+        // Not a command: ERR, nothing executed.
+        bit [31:0] d;
+        d = (C < 1024 && $urandom_range(1) == 1) ? {6'b0, 10'(C + $urandom_range(1023 - C)), 16'h0001}
+                                            : 32'(($urandom_range(1) == 1 ? 6 : 0) + $urandom_range(1));
+        if (d[2:0] == 3'd1 && int'(d[25:16]) < C) d[2:0] = 3'd7;
+        u_wb.post(1'b1, 20'h00014, d, 4'hF);
+        exp_err.push_back(1);
+        continue;
+      end
+      op = (r < 25) ? CmdStart : (r < 45) ? CmdStop : (r < 62) ? CmdAbort : (r < 75) ? CmdReset
+          : CmdKick;
+      post_cmd(op, 1'($urandom_range(1)), chans[$urandom_range(2)], exp_err);
+      if ($urandom_range(99) < 10) repeat ($urandom_range(60)) @(posedge clk);
+    end
+    check_cmd_rsp(base, exp_err);
+    wait_cmds_done(200000);
+    begin
+      int cancelled, optional;
+      cancelled = 0;
+      optional = 0;
+      for (int i = first; i < n_cmd; i++) begin
+        if (c_cancel[i]) cancelled++;
+        if (c_opt[i]) optional++;
+      end
+      $display("cmd_random: %0d commands, %0d CMD_DONE, %0d ended by a reset", n_cmd - first,
+               n_cmd_done, cancelled + optional);
+    end
+    for (int k = 0; k < 2048; k++) if (tokf[k].size() != 0 || dmaf[k].size() != 0)
+      fail("items without completion");
+  endtask
+
+  // A receive stop that waits for a long time blocks no other command; a reset then
+  // ends it, and only the reset's CMD_DONE is posted.
+  task automatic test_cmd_nonblocking();
+    bit exp_err[$];
+    int base, id_stop, id_kick, id_reset;
+    u_wb.wait_idle();
+    base = u_wb.rspq.size();
+    u_dma.hold_key = ckey(0, 0);
+    u_dma.hold_until = u_dma.now + 3000;
+    id_stop = n_cmd;
+    post_cmd(CmdStop, 0, 0, exp_err);
+    id_kick = n_cmd + 1;
+    post_cmd(CmdKick, 0, 1, exp_err);
+    post_cmd(CmdStart, 1, 1, exp_err);
+    check_cmd_rsp(base, exp_err);
+    repeat (300) @(posedge clk);
+    if (!c_posted[id_kick]) fail("a kick waited behind a stop of another channel");
+    if (c_posted[id_stop]) fail("stop done while the DMA still holds it");
+    id_reset = n_cmd;
+    exp_err.delete();
+    base = u_wb.rspq.size();
+    post_cmd(CmdReset, 0, 0, exp_err);
+    check_cmd_rsp(base, exp_err);
+    wait_cmds_done(10000);
+    if (c_posted[id_stop] || !c_cancel[id_stop]) fail("reset did not end the stop");
+    if (!c_posted[id_reset]) fail("no CMD_DONE for the reset");
+    u_dma.hold_key = -1;
+    $display("cmd_nonblocking: kick done %0d cycles after it was taken",
+             c_post_t[id_kick] - c_take_t[id_kick]);
+  endtask
+
+  ////// Tests: event queue //////
+  task automatic test_evq_full();
+    bit [31:0] d, base;
+    int k0;
+    base = 32'h0002_0000;
+    u_fence.err_pct = 0;
+    eq_config(base, 4);
+    wait_evq_quiet();
+    expect_rd(20'h00038, 0, '1, "EQ_PROD after EQ_BASE");
+    rd(20'h00040, d);
+    if (int'(d) != lost_expect()) fail("EQ_LOST before the full test");
+    k0 = int'(d);
+    for (int i = 0; i < 20; i++) send_ev(0, mk_ev(0));
+    wait_evq_quiet();
+    expect_rd(20'h00038, 16, '1, "EQ_PROD with a full queue");
+    expect_rd(20'h00040, 32'(k0 + 4), '1, "EQ_LOST after 4 drops");
+    expect_rd(20'h00044, 32'h2, 32'h2, "IRQ_STATUS.OVERFLOW");
+    for (int i = 0; i < 16; i++) begin
+      d = u_fence.mem[base+4*i];
+      if (d[31] != 1 || d[15:0] != 16'(ev_seq[0] - 20 + i)) fail($sformatf("entry %0d = 0x%08x", i, d));
+    end
+    wr(20'h0003C, 16);
+    wait_evq_quiet();
+    d = u_fence.mem[base];
+    if (d[31] != 0 || d[30:27] != 4'(EvOverflow) || d[15:0] != 16'(k0 + 4))
+      fail($sformatf("OVERFLOW entry 0x%08x, expected N = %0d", d, k0 + 4));
+    expect_rd(20'h00040, 0, '1, "EQ_LOST after the OVERFLOW event");
+    send_ev(0, mk_ev(0));
+    send_ev(0, mk_ev(0));
+    wait_evq_quiet();
+    expect_rd(20'h00038, 19, '1, "EQ_PROD after space returned");
+    d = u_fence.mem[base+8];
+    if (d[31] != 0 || d[15:0] != 16'(ev_seq[0] - 1)) fail($sformatf("entry 18 = 0x%08x", d));
+    wr(20'h00044, 32'h2);
+    expect_rd(20'h00044, 32'h0, 32'h2, "OVERFLOW after W1C");
+    wr(20'h0003C, 19);
+    $display("evq_full: 16 written, 4 dropped, OVERFLOW N = %0d", k0 + 4);
+  endtask
+
+  task automatic test_evq_err();
+    bit [31:0] d, base, stale;
+    int lost0;
+    base = 32'h0003_0000;
+    eq_config(base, 5);
+    wait_evq_quiet();
+    u_fence.mem[base+8] = 32'h1234_5678;  // what the host had in slot 2
+    rd(20'h00040, d);
+    lost0 = int'(d);
+    u_fence.force_err[u_fence.n_acc+2] = 1;
+    for (int i = 0; i < 4; i++) send_ev(1, mk_ev(1));
+    wait_evq_quiet();
+    expect_rd(20'h00038, 4, '1, "EQ_PROD passes a failed write");
+    expect_rd(20'h00040, 32'(lost0 + 1), '1, "EQ_LOST counts the hole");
+    expect_rd(20'h00044, 32'h4, 32'h4, "IRQ_STATUS.BUS_ERR");
+    stale = u_fence.mem[base+8];
+    if (stale != 32'h1234_5678) fail("the failed slot was written");
+    d = u_fence.mem[base+12];
+    if (d[31] != 1) fail("entry after the hole");
+    wr(20'h00044, 32'h4);
+    wr(20'h0003C, 4);
+    $display("evq_err: hole at slot 2 keeps 0x%08x", stale);
+  endtask
+
+  task automatic test_evq_stale();
+    bit [31:0] base;
+    int acc0;
+    base = 32'h0004_0000;
+    eq_config(base, 4);
+    wait_evq_quiet();
+    u_fence.lat_min = 60;
+    u_fence.lat_max = 80;
+    acc0 = u_fence.n_acc;
+    for (int i = 0; i < 4; i++) send_ev(2, mk_ev(2));
+    while (u_fence.n_acc - acc0 < 4) @(posedge clk);
+    if (u_fence.n_done != acc0) fail("stale test: answers came too early");
+    eq_config(32'h0005_0000, 4);
+    expect_rd(20'h00038, 0, '1, "EQ_PROD right after reconfiguration");
+    u_fence.lat_min = 1;
+    u_fence.lat_max = 12;
+    wait_evq_quiet();
+    expect_rd(20'h00038, 0, '1, "EQ_PROD after the old queue's answers");
+    for (int i = 0; i < 2; i++) send_ev(2, mk_ev(2));
+    wait_evq_quiet();
+    expect_rd(20'h00038, 2, '1, "EQ_PROD in the new queue");
+    if (last_push_addr != 32'h0005_0004) fail("new queue entry address");
+    wr(20'h0003C, 2);
+    $display("evq_stale: reconfigured with writes in flight");
+  endtask
+
+  task automatic test_coal();
+    longint t0, t1;
+    eq_config(32'h0006_0000, 5);
+    wr(20'h0004C, 4);
+    wr(20'h00050, 0);
+    wr(20'h00048, 32'h1);
+    wait_evq_quiet();
+    if (irq) fail("irq with an empty queue");
+    for (int i = 0; i < 3; i++) send_ev(3, mk_ev(3));
+    wait_evq_quiet();
+    expect_rd(20'h00038, 3, '1, "EQ_PROD");
+    if (irq) fail("irq below COAL_COUNT");
+    send_ev(3, mk_ev(3));
+    wait_evq_quiet();
+    if (!irq) fail("no irq at COAL_COUNT");
+    expect_rd(20'h00044, 32'h1, 32'h1, "IRQ_STATUS.EV");
+    wr(20'h0003C, 4);
+    repeat (3) @(posedge clk);
+    if (irq) fail("irq after EQ_CONS caught up");
+    wr(20'h0004C, 0);  // acts as 1
+    send_ev(3, mk_ev(3));
+    wait_evq_quiet();
+    if (!irq) fail("no irq with COAL_COUNT = 0");
+    wr(20'h0003C, 5);
+    // By time: 3 us = 240 cycles from the first unacknowledged event.
+    wr(20'h0004C, 100);
+    wr(20'h00050, 3);
+    repeat (5) @(posedge clk);
+    if (irq) fail("irq with nothing pending");
+    send_ev(3, mk_ev(3));
+    while (!ev_wr.done_valid) @(posedge clk);
+    t0 = cycle;
+    while (!irq) @(posedge clk);
+    t1 = cycle;
+    if (t1 - t0 < 240 || t1 - t0 > 244) fail($sformatf("COAL_TIME irq after %0d cycles", t1 - t0));
+    // Writing EQ_CONS (even unchanged) restarts the timer.
+    wr(20'h0003C, 5);
+    t0 = cycle;
+    repeat (3) @(posedge clk);
+    if (irq) fail("irq right after EQ_CONS was written");
+    while (!irq) @(posedge clk);
+    t1 = cycle;
+    if (t1 - t0 < 238 || t1 - t0 > 246) fail($sformatf("restarted timer fired after %0d", t1 - t0));
+    wr(20'h0003C, 6);
+    repeat (3) @(posedge clk);
+    if (irq) fail("irq after the last acknowledge");
+    wr(20'h00048, 32'h0);
+    $display("coalescing: count and time (%0d cycles) checked", t1 - t0);
+  endtask
+
+  // Random events from every source against a slow, random consumer: the queue fills
+  // and drains, writes fail at random.
+  task automatic test_evq_random(int n);
+    bit [31:0] base, d;
+    int size, cons, prod, acc0, drop0, hole0;
+    bit sending;
+    base = 32'h0008_0000;
+    size = 4;
+    eq_config(base, size);
+    wait_evq_quiet();
+    acc0 = ev_acc;
+    drop0 = ev_dropped;
+    hole0 = ev_holes;
+    u_fence.err_pct = 5;
+    cons = 0;
+    sending = 1;
+    fork
+      begin
+        for (int i = 0; i < n; i++) begin
+          int s;
+          s = $urandom_range(5);
+          send_ev(s, mk_ev(s));
+          // Bursts (several sources at once) between quiet stretches.
+          if ($urandom_range(99) < 20) repeat ($urandom_range(60)) @(posedge clk);
+        end
+        sending = 0;
+      end
+      begin
+        while (sending) begin
+          // Mostly prompt, sometimes away long enough for the queue to fill.
+          repeat (($urandom_range(99) < 15) ? $urandom_range(400) : $urandom_range(30)) @(posedge clk);
+          rd(20'h00038, d);
+          prod = int'(d[15:0]);
+          // Software reads entries up to EQ_PROD: PHASE tells a fresh entry from a hole.
+          for (int k = cons; k != prod; k = (k + 1) & 32'hFFFF) begin
+            bit [31:0] a, e;
+            a = base + 32'(4 * (k % (1 << size)));
+            e = u_fence.mem.exists(a) ? u_fence.mem[a] : 0;
+            if (!hole_addr.exists(a) && e[31] != (((k >> size) & 1) == 0))
+              fail($sformatf("consumer: entry %0d stale", k));
+          end
+          cons = ($urandom_range(1) == 1) ? prod : cons + (((prod - cons) & 32'hFFFF) / 2);
+          cons &= 32'hFFFF;
+          wr(20'h0003C, 32'(cons));
+        end
+      end
+    join
+    u_fence.err_pct = 0;
+    // Drain: consume until nothing more is written (the OVERFLOW report comes last).
+    for (int r = 0; r < 20; r++) begin
+      wait_evq_quiet();
+      rd(20'h00038, d);
+      wr(20'h0003C, d);
+    end
+    wait_evq_quiet();
+    rd(20'h00040, d);
+    if (int'(d) != lost_expect())
+      fail($sformatf("EQ_LOST %0d, expected %0d (dropped %0d, holes %0d, reported %0d)", d,
+                     lost_expect(), ev_dropped, ev_holes, ovf_sub));
+    rd(20'h00044, d);
+    if (d[1] != (ev_dropped > drop0) || d[2] != (ev_holes > hole0) || d[3] != loa_expect)
+      fail($sformatf("IRQ_STATUS 0x%x", d));
+    $display("evq_random: %0d events, %0d dropped, %0d holes; in all %0d written, %0d OVERFLOW",
+             ev_acc - acc0, ev_dropped - drop0, ev_holes - hole0, ev_written, ovf_events);
+  endtask
+
+  ////// Sequence //////
+  initial begin
+    int seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    $display("tb_mdh_regs: %0d highways x %0d slots, %0d channels, seed %0d", H, S, C, seed);
+    repeat (5) @(posedge clk);
+    rst_n = 1'b1;
+    repeat (5) @(posedge clk);
+    test_init_stall();
+    test_regs_random(4000);
+    test_status();
+    eq_config(32'h0010_0000, 12);  // room for every CMD_DONE of the command tests
+    test_cmd_random(500);
+    test_cmd_nonblocking();
+    wait_evq_quiet();
+    wr(20'h0003C, {16'b0, evq_regs.eq_prod});
+    test_evq_full();
+    test_evq_err();
+    test_evq_stale();
+    test_coal();
+    test_evq_random(3000);
+    u_wb.wait_idle();
+    if (u_wb.n_posted != u_wb.n_rsp || u_wb.n_acc != u_wb.n_posted) fail("Wishbone requests lost");
+    if (u_rx_eng.n_in != u_rx_eng.n_out || u_tx_eng.n_in != u_tx_eng.n_out || u_dma.n_in != u_dma.n_out)
+      fail("model items not completed");
+    $display("Wishbone: %0d requests, %0d responses; commands %0d; events in %0d", u_wb.n_posted,
+             u_wb.n_rsp, n_cmd, ev_acc);
+    if (errors == 0) begin
+      $display("PASS");
+      $finish;
+    end else begin
+      $display("FAIL (%0d errors)", errors);
+      $fatal(1);
+    end
+  end
+
+  initial begin
+    #50ms;
+    $display("FAIL: timeout");
+    $fatal(1);
+  end
+endmodule

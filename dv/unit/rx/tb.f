@@ -1,0 +1,1 @@
+dv/unit/rx/tb_mdh_rx_engine.sv

@@ -1,0 +1,209 @@
+// Highway interface: one mdh_hwy_lane per highway, and in the core clock the
+// CLK_LOSS watchdogs, status levels and pulses, and the highway events.
+module mdh_hwy_bank
+  import mdh_pkg::*;
+#(
+  parameter bit TxEnable = 1'b1  // 0: all ones on every line, no transmit requests
+) (
+  input  logic                                            clk_i,
+  input  logic                                            rst_ni,
+  input  logic                                            rst_async_ni,
+  input  logic                                            enable_i,
+  input  logic             [mdh_cfg_pkg::NumHighways-1:0] hw_clk_i,
+  input  logic             [mdh_cfg_pkg::NumHighways-1:0] hw_fp_i,
+  input  logic             [mdh_cfg_pkg::NumHighways-1:0] hw_rxd_i,
+  output logic             [mdh_cfg_pkg::NumHighways-1:0] hw_txd_o,
+         mdh_hwy_rx_if.hwy                                rx,
+         mdh_hwy_tx_if.hwy                                tx,
+         mdh_stream_if.src                                ev,
+  output logic             [mdh_cfg_pkg::NumHighways-1:0] aligned_o,
+  output logic             [mdh_cfg_pkg::NumHighways-1:0] clk_ok_o,
+  output logic             [mdh_cfg_pkg::NumHighways-1:0] fp_err_o,
+  output logic             [mdh_cfg_pkg::NumHighways-1:0] txf_ufl_o
+);
+  localparam int unsigned H = mdh_cfg_pkg::NumHighways;
+  localparam int unsigned WdW = $clog2(mdh_cfg_pkg::ClkLossCycles);
+  localparam logic [WdW-1:0] WdLast = WdW'(mdh_cfg_pkg::ClkLossCycles - 1);
+  localparam int unsigned DropW = 8;
+
+  logic [H-1:0] lane_aligned, clk_loss_q, aligned_q;
+
+  ////// Lanes //////
+  for (genvar h = 0; h < H; h++) begin : gen_lane
+    mdh_hwy_lane #(
+      .TxEnable(TxEnable)
+    ) u_lane (
+      .clk_i,
+      .rst_ni,
+      .enable_i,
+      .force_hunt_i(clk_loss_q[h]),
+      .rx_valid_o  (rx.valid[h]),
+      .rx_ready_i  (rx.ready[h]),
+      .rx_data_o   (rx.data[h]),
+      .req_valid_o (tx.req_valid[h]),
+      .req_ready_i (tx.req_ready[h]),
+      .req_data_o  (tx.req_data[h]),
+      .byte_valid_i(tx.byte_valid[h]),
+      .byte_ready_o(tx.byte_ready[h]),
+      .byte_data_i (tx.byte_data[h]),
+      .aligned_o   (lane_aligned[h]),
+      .fp_err_o    (fp_err_o[h]),
+      .txf_ufl_o   (txf_ufl_o[h]),
+      .rst_async_ni,
+      .hw_clk_i    (hw_clk_i[h]),
+      .hw_fp_i     (hw_fp_i[h]),
+      .hw_rxd_i    (hw_rxd_i[h]),
+      .hw_txd_o    (hw_txd_o[h])
+    );
+  end
+
+  ////// CLK_LOSS watchdogs //////
+  // A stopped bit clock delivers no words; CLK_LOSS forces HUNT and ends only with
+  // a word sent while not ALIGNED, so the lane has seen the force-hunt by then.
+  logic [H-1:0][WdW-1:0] wd_q;
+  logic [H-1:0] loss_set, loss_clr, aligned_d;
+
+  for (genvar h = 0; h < H; h++) begin : gen_wd
+    assign loss_set[h] = !clk_loss_q[h] && !rx.valid[h] && (wd_q[h] == WdLast);
+    assign loss_clr[h] = clk_loss_q[h] && rx.valid[h] && !rx.data[h].aligned;
+
+    always_ff @(posedge clk_i) begin
+      if (!rst_ni) begin
+        wd_q[h]       <= '0;
+        clk_loss_q[h] <= 1'b0;
+      end else begin
+        if (rx.valid[h]) begin
+          wd_q[h] <= '0;
+        end else if (wd_q[h] != WdLast) begin
+          wd_q[h] <= wd_q[h] + WdW'(1);
+        end
+        if (loss_set[h]) begin
+          clk_loss_q[h] <= 1'b1;
+        end else if (loss_clr[h]) begin
+          clk_loss_q[h] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // A highway without a clock is not aligned, although its lane cannot say so.
+  assign aligned_d = lane_aligned & ~clk_loss_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      aligned_q <= '0;
+    end else begin
+      aligned_q <= aligned_d;
+    end
+  end
+
+  assign aligned_o = aligned_q;
+  assign clk_ok_o  = ~clk_loss_q;
+
+  ////// Events: one pending flag per highway and type, drained one per cycle //////
+  logic [H-1:0] loa_new, clk_new, ufl_new;
+  logic [H-1:0] loa_pend_q, loa_info_q, clk_pend_q, clk_info_q, ufl_pend_q;
+  logic [H-1:0] loa_take, clk_take, ufl_take, any_pend;
+  logic [HwyW-1:0] rr_q, sel;
+  logic sel_valid, ev_load, ev_drop;
+  logic ev_valid_q;
+  event_t ev_q, ev_d;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [DropW-1:0] ev_drop_cnt_q;  // read by the bound checker only (drops must never happen)
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign loa_new  = aligned_d ^ aligned_q;
+  assign clk_new  = loss_set | loss_clr;
+  assign ufl_new  = txf_ufl_o;
+  assign any_pend = loa_pend_q | clk_pend_q | ufl_pend_q;
+  assign ev_load  = sel_valid && (!ev_valid_q || ev.ready);
+
+  // Round robin over highways, starting after the last one served.
+  always_comb begin
+    sel_valid = 1'b0;
+    sel       = '0;
+    for (int i = H - 1; i >= 0; i--) begin
+      if (any_pend[i] && (HwyW'(i) > rr_q)) begin
+        sel_valid = 1'b1;
+        sel       = HwyW'(i);
+      end
+    end
+    if (!sel_valid) begin
+      for (int i = H - 1; i >= 0; i--) begin
+        if (any_pend[i]) begin
+          sel_valid = 1'b1;
+          sel       = HwyW'(i);
+        end
+      end
+    end
+  end
+
+  // Within a highway: LOA, then CLK_LOSS, then TXF_UFL.
+  always_comb begin
+    loa_take = '0;
+    clk_take = '0;
+    ufl_take = '0;
+    ev_d = '{
+        ev_type: EvTxfUfl,
+        dir: 1'b0,
+        chan: RegChanW'(sel),
+        info: '0,
+        fenced: 1'b0,
+        fence_tag: '0
+    };
+    if (loa_pend_q[sel]) begin
+      loa_take[sel] = ev_load;
+      ev_d.ev_type  = EvLoa;
+      ev_d.info[0]  = loa_info_q[sel];
+    end else if (clk_pend_q[sel]) begin
+      clk_take[sel] = ev_load;
+      ev_d.ev_type  = EvClkLoss;
+      ev_d.info[0]  = clk_info_q[sel];
+    end else begin
+      ufl_take[sel] = ev_load;
+    end
+  end
+
+  // A new event on a flag still pending is dropped (the flag keeps the newest state).
+  assign ev_drop = |((loa_new & loa_pend_q & ~loa_take) | (clk_new & clk_pend_q & ~clk_take)
+      | (ufl_new & ufl_pend_q & ~ufl_take));
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      loa_pend_q    <= '0;
+      loa_info_q    <= '0;
+      clk_pend_q    <= '0;
+      clk_info_q    <= '0;
+      ufl_pend_q    <= '0;
+      rr_q          <= '0;
+      ev_valid_q    <= 1'b0;
+      ev_drop_cnt_q <= '0;
+    end else begin
+      loa_pend_q <= (loa_pend_q & ~loa_take) | loa_new;
+      loa_info_q <= (loa_info_q & ~loa_new) | (~aligned_d & loa_new);  // 1 declared
+      clk_pend_q <= (clk_pend_q & ~clk_take) | clk_new;
+      clk_info_q <= (clk_info_q & ~clk_new) | loss_set;  // 1 lost
+      ufl_pend_q <= (ufl_pend_q & ~ufl_take) | ufl_new;
+      if (ev_load) begin
+        rr_q <= sel;
+      end
+      if (ev_load) begin
+        ev_valid_q <= 1'b1;
+      end else if (ev.ready) begin
+        ev_valid_q <= 1'b0;
+      end
+      if (ev_drop && ev_drop_cnt_q != '1) begin
+        ev_drop_cnt_q <= ev_drop_cnt_q + DropW'(1);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (ev_load) begin
+      ev_q <= ev_d;
+    end
+  end
+
+  assign ev.valid = ev_valid_q;
+  assign ev.data  = ev_q;
+endmodule

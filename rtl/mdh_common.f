@@ -1,0 +1,25 @@
+rtl/mdh_pkg.sv
+rtl/if/mdh_stream_if.sv
+rtl/if/mdh_hwy_rx_if.sv
+rtl/if/mdh_hwy_tx_if.sv
+rtl/if/mdh_map_if.sv
+rtl/if/mdh_regbus_if.sv
+rtl/if/mdh_poolwr_if.sv
+rtl/if/mdh_poolrd_if.sv
+rtl/if/mdh_mirror_if.sv
+rtl/if/mdh_svc_if.sv
+rtl/if/mdh_fence_if.sv
+rtl/if/mdh_evq_regs_if.sv
+rtl/cdc/mdh_sync_2ff.sv
+rtl/cdc/mdh_rst_sync.sv
+rtl/cdc/mdh_afifo.sv
+rtl/lib/mdh_rr_arb.sv
+rtl/lib/mdh_fifo.sv
+rtl/rx/mdh_rx_issue.sv
+rtl/rx/mdh_rx_scan.sv
+rtl/rx/mdh_rx_hold.sv
+rtl/rx/mdh_rx_frame.sv
+rtl/lib/mdh_chan_cfg.sv
+rtl/rx/mdh_rx_poolq.sv
+rtl/rx/mdh_rx_engine.sv
+rtl/top/mdh_top.sv

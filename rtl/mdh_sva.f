@@ -1,0 +1,1 @@
+# Bound checker modules and their binds: simulation and lint only, never synthesis.

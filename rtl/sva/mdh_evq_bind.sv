@@ -1,0 +1,32 @@
+// Binds the event-unit checker to mdh_evq (simulation and lint only).
+bind mdh_evq mdh_evq_chk #(
+  .NumSrc(NumSrc)
+) u_evq_chk (
+  .clk_i,
+  .rst_ni,
+  .src_valid(src_valid),
+  .src_ready({
+    ev_cmd.ready,
+    ev_dma.ready,
+    ev_tx.ready,
+    ev_rx.ready,
+    ev_tx_map.ready,
+    ev_rx_map.ready,
+    ev_hwy.ready
+  }),
+  .src_data(src_data),
+  .wr_valid(ev_wr.valid),
+  .wr_ready(ev_wr.ready),
+  .wr_addr(ev_wr.addr),
+  .wr_data(ev_wr.data),
+  .wr_dep_valid(ev_wr.dep_valid),
+  .wr_dep_tag(ev_wr.dep_tag),
+  .done_valid(ev_wr.done_valid),
+  .cfg_wr(cfg_wr),
+  .alloc(ovf_push || ev_write),
+  .alloc_cnt(alloc_q),
+  .prod_cnt(prod_q),
+  .stale_cnt(stale_q),
+  .cons_cnt(regs.eq_cons),
+  .qsize(qsize)
+);

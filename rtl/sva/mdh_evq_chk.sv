@@ -1,0 +1,58 @@
+// Checker bound to mdh_evq: source and fenced-write handshakes, answers only for
+// outstanding writes, and the producer never passing the consumer. Simulation only.
+module mdh_evq_chk
+  import mdh_pkg::*;
+#(
+  parameter int unsigned NumSrc = 7
+) (
+  input logic                clk_i,
+  input logic                rst_ni,
+  input logic   [NumSrc-1:0] src_valid,
+  input logic   [NumSrc-1:0] src_ready,
+  input event_t [NumSrc-1:0] src_data,
+  input logic                wr_valid,
+  input logic                wr_ready,
+  input logic   [      31:0] wr_addr,
+  input logic   [      31:0] wr_data,
+  input logic                wr_dep_valid,
+  input logic   [  TagW-1:0] wr_dep_tag,
+  input logic                done_valid,
+  input logic                cfg_wr,
+  input logic                alloc,
+  input logic   [      15:0] alloc_cnt,
+  input logic   [      15:0] prod_cnt,
+  input logic   [      15:0] stale_cnt,
+  input logic   [      15:0] cons_cnt,
+  input logic   [      16:0] qsize
+);
+  logic [15:0] used;
+  assign used = alloc_cnt - cons_cnt;
+
+  for (genvar i = 0; i < int'(NumSrc); i++) begin : gen_src
+    a_src_held :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        src_valid[i] && !src_ready[i] |=> src_valid[i] && $stable(
+        src_data[i]
+    ));
+  end
+
+  a_wr_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      wr_valid && !wr_ready |=> wr_valid && $stable(
+      wr_addr
+  ) && $stable(
+      wr_data
+  ) && $stable(
+      wr_dep_valid
+  ) && $stable(
+      wr_dep_tag
+  ));
+  // One answer per write in flight, of this queue or of the one before a reconfiguration.
+  a_done_outstanding :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      done_valid |-> (alloc_cnt != prod_cnt) || (stale_cnt != '0));
+  // An entry is written only into a free slot.
+  a_no_pass_consumer :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      alloc && !cfg_wr |-> {1'b0, used} < qsize);
+endmodule
