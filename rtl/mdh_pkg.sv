@@ -176,7 +176,10 @@ package mdh_pkg;
 
   typedef struct packed {logic [RegionWordW-1:0] rp;} rx_rp_mirror_t;
 
-  typedef struct packed {logic [RegionWordW-1:0] wp;} tx_wp_mirror_t;
+  typedef struct packed {
+    logic                   stopped;  // the DMA fetches no more frames (stop)
+    logic [RegionWordW-1:0] wp;       // words landed, in order
+  } tx_wp_mirror_t;
 
   typedef struct packed {
     logic                   stopped;
@@ -350,6 +353,32 @@ package mdh_pkg;
     logic                   tag;
     logic [31:0]            data;
   } txb_word_t;
+
+  ////// Transmit context (doc/architecture.rst, Transmit engine) //////
+  typedef enum logic [2:0] {
+    TxStopped = 3'd0,
+    TxIdle    = 3'd1,
+    TxData    = 3'd2,
+    TxFcs     = 3'd3,
+    TxClose   = 3'd4,
+    TxSkip    = 3'd5
+  } tx_state_e;
+
+  typedef struct packed {
+    tx_state_e              state;
+    logic [16:0]            acc;        // line bits not yet sent, oldest in bit 0
+    logic [4:0]             acc_n;
+    logic [2:0]             ones;       // ones run of the stuffed stream
+    logic [31:0]            crc;
+    logic [3:0]             flags;      // flags sent since the last frame's data
+    logic [LenW-1:0]        remain;     // octets left, or the next frame's length
+    logic                   hdr_ok;     // remain holds the next frame's length
+    logic [2:0]             fcs_n;      // FCS octets left to send
+    logic [RegionWordW+1:0] rp;         // word [13:2], byte [1:0] in the region
+    logic [7:0]             sent;       // frames sent (or aborted), mirrored for the DMA
+    logic                   stop_req;
+    logic                   abort_req;
+  } tx_ctx_t;
 
   ////// Configuration words (registers.rst) decoded for the engines //////
   localparam logic [31:0] RxCfgMask = 32'h3FFF_0003;  // FCS32, FRAME_EV, MAX_LEN

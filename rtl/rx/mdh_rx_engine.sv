@@ -200,14 +200,14 @@ module mdh_rx_engine
   assign rp_mirror.rd_chan = s2_chan;
 
   ////// R3: merge with in-flight results //////
-  function automatic logic hit(tag_t older, logic [ChanW-1:0] chan);
-    return older.valid && (older.chan == chan);
+  function automatic logic hit(logic valid, logic [ChanW-1:0] older, logic [ChanW-1:0] chan);
+    return valid && (older == chan);
   endfunction
 
   rx_ctx_t s3_ctx;
   always_comb begin
-    if (hit(s6_q, s3_q.chan)) s3_ctx = s6_ctx;  // 4 ahead
-    else if (hit(w_q, s3_q.chan)) s3_ctx = w_ctx;  // 5 ahead: written while we read
+    if (hit(s6_q.valid, s6_q.chan, s3_q.chan)) s3_ctx = s6_ctx;  // 4 ahead
+    else if (hit(w_q.valid, w_q.chan, s3_q.chan)) s3_ctx = w_ctx;  // 5 ahead: written while we read
     else s3_ctx = ctx_rd_data;
   end
 
@@ -238,14 +238,14 @@ module mdh_rx_engine
   logic [2:0] scan_ones;
 
   always_comb begin
-    if (hit(s4b_q, s4_q.chan)) k_cur = s4b_ctx.k;
-    else if (hit(s5_q, s4_q.chan)) k_cur = s5_ctx.k;
-    else if (hit(s6_q, s4_q.chan)) k_cur = s6_ctx.k;
+    if (hit(s4b_q.valid, s4b_q.chan, s4_q.chan)) k_cur = s4b_ctx.k;
+    else if (hit(s5_q.valid, s5_q.chan, s4_q.chan)) k_cur = s5_ctx.k;
+    else if (hit(s6_q.valid, s6_q.chan, s4_q.chan)) k_cur = s6_ctx.k;
     else k_cur = s4_ctx.k;
-    if (hit(s5_q, s4_q.chan)) s4_l_merged = s5_ctx.l;
-    else if (hit(s6_q, s4_q.chan)) s4_l_merged = s6_ctx.l;
+    if (hit(s5_q.valid, s5_q.chan, s4_q.chan)) s4_l_merged = s5_ctx.l;
+    else if (hit(s6_q.valid, s6_q.chan, s4_q.chan)) s4_l_merged = s6_ctx.l;
     else s4_l_merged = s4_ctx.l;
-    if (hit(s6_q, s4_q.chan)) s4_p_merged = s6_ctx.p;
+    if (hit(s6_q.valid, s6_q.chan, s4_q.chan)) s4_p_merged = s6_ctx.p;
     else s4_p_merged = s4_ctx.p;
   end
 
@@ -295,9 +295,9 @@ module mdh_rx_engine
   logic hold_was_open, hold_ev_flag, hold_ev_abort, hold_any_ev;
 
   always_comb begin
-    if (hit(s5_q, s4b_q.chan)) l_cur = s5_ctx.l;
+    if (hit(s5_q.valid, s5_q.chan, s4b_q.chan)) l_cur = s5_ctx.l;
     else l_cur = s4b_ctx.l;
-    if (hit(s6_q, s4b_q.chan)) s4b_p_merged = s6_ctx.p;
+    if (hit(s6_q.valid, s6_q.chan, s4b_q.chan)) s4b_p_merged = s6_ctx.p;
     else s4b_p_merged = s4b_ctx.p;
   end
 
@@ -350,7 +350,7 @@ module mdh_rx_engine
   logic [31:0] fr_data, fr_stat;
   logic [3:0] fr_data_be;
 
-  assign p_cur = hit(s6_q, s5_q.chan) ? s6_ctx.p : s5_ctx.p;
+  assign p_cur = hit(s6_q.valid, s6_q.chan, s5_q.chan) ? s6_ctx.p : s5_ctx.p;
 
   mdh_rx_frame u_frame (
     .tok_i      (s5_q.tok),
@@ -518,5 +518,5 @@ module mdh_rx_engine
 
   // Unused: the aligned flag (the highway already replaced unaligned bytes by 0xFF).
   logic unused;
-  assign unused = &{1'b0, ev_fifo_full, tok_fifo_count, ev_fifo_count};
+  assign unused = &{1'b0, ev_fifo_full, tok_fifo_count, ev_fifo_count, s2_cmd.dir, w_q.tok, w_q.op};
 endmodule

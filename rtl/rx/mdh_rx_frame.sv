@@ -70,6 +70,11 @@ module mdh_rx_frame
     logic [31:0] status;
 
     p = p_i;
+    non_octet = 1'b0;
+    fcs_bad = 1'b0;
+    len_short = 1'b0;
+    stat_word = '0;
+    status = '0;
     data_wr_o = 1'b0;
     data_addr_o = '0;
     data_o = '0;
@@ -164,4 +169,6 @@ module mdh_rx_frame
     end
     p_o = p;
   end
+  logic unused;
+  assign unused = &{1'b0, cfg_i.frame_ev};  // read back by software only
 endmodule

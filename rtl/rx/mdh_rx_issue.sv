@@ -100,4 +100,7 @@ module mdh_rx_issue
       frame_start_o <= word_q.frame_start && (idx_q == 2'd0);
     end
   end
+  // The highway already turned bytes of an unaligned frame into ones.
+  logic unused;
+  assign unused = &{1'b0, word_q.aligned};
 endmodule
