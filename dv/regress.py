@@ -17,9 +17,10 @@ VERILATOR = ["verilator", "--binary", "--timing", "--timescale", "1ns/1ps", "-Wn
 
 # Unit testbenches: (name, top module, file list, configuration, plusargs runs).
 UNITS = [
-    ("unit_rx_linecard", "tb_mdh_rx_engine", "dv/unit/rx/tb.f", "linecard",
-     ["+seed=1", "+seed=2", "+seed=3"]),
-    ("unit_rx_minimal", "tb_mdh_rx_engine", "dv/unit/rx/tb.f", "minimal", ["+seed=4"]),
+    ("unit_rx_linecard", "tb_mdh_rx_engine", "dv/unit/rx/tb.f", "linecard", [1, 2, 3]),
+    ("unit_rx_minimal", "tb_mdh_rx_engine", "dv/unit/rx/tb.f", "minimal", [4]),
+    ("unit_tx_linecard", "tb_mdh_tx_engine", "dv/unit/tx/tb.f", "linecard", [1, 2]),
+    ("unit_tx_minimal", "tb_mdh_tx_engine", "dv/unit/tx/tb.f", "minimal", [3]),
 ]
 
 # Top-level cases run per configuration (the rest run with `--cases`).
@@ -91,12 +92,13 @@ def main():
         if cfg not in configs or not os.path.exists(os.path.join(ROOT, flist)):
             continue
         simv = build(name, top, ["rtl/mdh_%s.f" % cfg, "rtl/mdh_sva.f", flist], args.jobs)
-        for r in runs:
-            log = os.path.join(BUILD, name, "run_%s.log" % r.strip("+").replace("=", "_"))
-            ok = simv is not None and run([simv, r], log) == 0
+        for seed in runs:
+            log = os.path.join(BUILD, name, "run_seed%d.log" % seed)
+            ok = simv is not None and run(
+                [simv, "+seed=%d" % seed, "+verilator+seed+%d" % seed], log) == 0
             if simv is None:
                 log = os.path.join(BUILD, name, "build.log")
-            record("%s %s" % (name, r), ok, log)
+            record("%s seed %d" % (name, seed), ok, log)
 
     # Top-level cases: build the harness per configuration, then run cases in parallel.
     jobs = []

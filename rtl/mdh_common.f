@@ -22,4 +22,7 @@ rtl/rx/mdh_rx_frame.sv
 rtl/lib/mdh_chan_cfg.sv
 rtl/rx/mdh_rx_poolq.sv
 rtl/rx/mdh_rx_engine.sv
+rtl/tx/mdh_tx_issue.sv
+rtl/tx/mdh_tx_symbol.sv
+rtl/tx/mdh_tx_engine.sv
 rtl/top/mdh_top.sv

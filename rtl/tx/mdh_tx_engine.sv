@@ -50,16 +50,18 @@ module mdh_tx_engine
   assign init_done_o = init_q;
 
   ////// T0: issue; T1: map access //////
-  logic s0_valid, s0_tok, s0_fs, s1_valid, s1_tok;
-  cmd_t s0_cmd, s1_cmd;
-  logic [HwyW-1:0] s0_hwy, s1_hwy;
+  logic s0_valid, s0_tok, s0_fs, s1_valid, s1_tok, s2_valid, s2_tok;
+  cmd_t s0_cmd, s1_cmd, s2_cmd;
+  logic [HwyW-1:0] s0_hwy, s1_hwy, s2_hwy;
   logic [SlotW-1:0] s0_slot;
   logic [$clog2(HoldDepth+1)-1:0] hold_count;
   logic credit, tok_busy, tok_fifo_full;
   item_t s3_q, s4_q, s5_q, s6_q, s7_q, s8_q, s9_q;
 
-  assign credit = (32'(hold_count) + 32'(s0_valid) + 32'(s1_valid)) < (HoldDepth - 1);
-  assign tok_busy = (s0_valid && s0_tok) || (s1_valid && s1_tok) || (s3_q.valid && s3_q.tok)
+  assign credit = (32'(hold_count) + 32'(s0_valid) + 32'(s1_valid) + 32'(s2_valid))
+      < (HoldDepth - 1);
+  assign tok_busy = (s0_valid && s0_tok) || (s1_valid && s1_tok) || (s2_valid && s2_tok)
+      || (s3_q.valid && s3_q.tok)
       || (s4_q.valid && s4_q.tok) || (s5_q.valid && s5_q.tok) || (s6_q.valid && s6_q.tok)
       || (s7_q.valid && s7_q.tok) || (s8_q.valid && s8_q.tok) || (s9_q.valid && s9_q.tok)
       || (hold_count != '0);
@@ -85,13 +87,16 @@ module mdh_tx_engine
   assign map.req_frame_start = s0_fs;
 
   always_ff @(posedge clk_i) begin
-    if (!rst_ni) s1_valid <= 1'b0;
-    else s1_valid <= s0_valid;
+    if (!rst_ni) {s2_valid, s1_valid} <= 2'b00;
+    else {s2_valid, s1_valid} <= {s1_valid, s0_valid};
   end
   always_ff @(posedge clk_i) begin
     s1_tok <= s0_tok;
     s1_cmd <= s0_cmd;
     s1_hwy <= s0_hwy;
+    s2_tok <= s1_tok;
+    s2_cmd <= s1_cmd;
+    s2_hwy <= s1_hwy;
   end
 
   ////// T2: map entry into the hold buffer; same-channel interlock //////
@@ -102,14 +107,14 @@ module mdh_tx_engine
   assign entry = map.rsp_entry;
   always_comb begin
     arrive = '0;
-    arrive.valid = s1_valid;
-    arrive.tok = s1_tok;
-    arrive.op = s1_cmd.op;
-    arrive.hwy = s1_hwy;
-    arrive.mask = s1_tok ? 8'h00 : entry.mask;
+    arrive.valid = s2_valid;
+    arrive.tok = s2_tok;
+    arrive.op = s2_cmd.op;
+    arrive.hwy = s2_hwy;
+    arrive.mask = s2_tok ? 8'h00 : entry.mask;
     arrive.need = 4'($countones(entry.mask));
-    arrive.chan = s1_tok ? s1_cmd.chan : entry.chan;
-    arrive.ctx = s1_tok || (entry.en && entry.mask != '0 && init_q);
+    arrive.chan = s2_tok ? s2_cmd.chan : entry.chan;
+    arrive.ctx = s2_tok || (entry.en && entry.mask != '0 && init_q);
   end
 
   mdh_fifo #(
@@ -118,7 +123,7 @@ module mdh_tx_engine
   ) u_hold (
     .clk_i,
     .rst_ni,
-    .push_i (s1_valid),
+    .push_i (s2_valid),
     .data_i (arrive),
     .full_o (hold_full),
     .pop_i  (pop),
@@ -455,7 +460,7 @@ module mdh_tx_engine
 
   logic unused;
   assign unused = &{1'b0, enable_i, ev_full, ev_count, tok_fifo_count, pool.rvalid, hwy.byte_ready,
-                    s8_cfg.fcs32, s9_ctx.abort_req, hold_full, s1_cmd.dir, s9_cfg.fcs32,
+                    s8_cfg.fcs32, s9_ctx.abort_req, hold_full, s2_cmd.dir, s9_cfg.fcs32,
                     s9_cfg.idle_ones, s9_cfg.min_flags, s9_cfg.pool_base, s9_q.op, s9_q.mask,
                     s9_q.need, head.valid};
 endmodule

@@ -1,0 +1,1 @@
+dv/unit/tx/tb_mdh_tx_engine.sv
