@@ -509,25 +509,28 @@ T9     Q8                                 write ctx, rp mirror; byte to highway 
                                           events; service request
 =====  =================================  ==============================================
 
-Context entry (96 bits):
+Context entry (104 bits, four 32-bit RAM columns):
 
-============  =====  ==================================================================
-Field         Bits   Meaning
-============  =====  ==================================================================
-``state``     3      STOPPED, IDLE, DATA, FCS, CLOSE, SKIP
-``acc``       17     bit accumulator, oldest bit in bit 0
-``acc_n``     5      bits in ``acc``
-``ones``      3      ones run of the stuffed stream
-``crc``       32     running FCS register
-``flags``     4      flags sent since the last frame's data, saturating at 15
-``remain``    14     octets left in the frame (or length of the next frame, below)
-``hdr_ok``    1      ``remain`` holds the next frame's length
-``fcs_n``     2      FCS octets left
-``rp``        15     pool read pointer: word [14:2] and byte [1:0] in the region
-============  =====  ==================================================================
+=============  =====  ==================================================================
+Field          Bits   Meaning
+=============  =====  ==================================================================
+``state``      3      STOPPED, IDLE, DATA, FCS, CLOSE, SKIP
+``acc``        17     bit accumulator, oldest bit in bit 0
+``acc_n``      5      bits in ``acc``
+``ones``       3      ones run of the stuffed stream
+``crc``        32     running FCS register
+``flags``      4      flags sent since the last frame's data, saturating at 15
+``remain``     14     octets left in the frame (or length of the next frame, below)
+``hdr_ok``     1      ``remain`` holds the next frame's length
+``fcs_n``      3      FCS octets left
+``rp``         14     pool read pointer: word [13:2] and byte [1:0] in the region
+``sent``       8      frames sent (or aborted); mirrored for the DMA
+``stop_req``   1      stop command pending
+``abort_req``  1      abort command: the abort goes out with the next request
+=============  =====  ==================================================================
 
-(The 8-bit ``sent`` count lives in the rp mirror word, which only the engine
-writes.)
+The map entry of a request arrives two cycles after T0 and goes into a 4-entry
+hold buffer; T0 issues only while the buffer has room for everything in T0..T2.
 
 Symbols. Each request needs ``n`` = popcount(mask) bits. If ``acc_n < n`` the
 engine appends one symbol: a data byte stuffed to 8..10 bits (the ones run
@@ -545,9 +548,10 @@ request that also emits a symbol; no request emits nothing.
 Between frames. After a closing flag ``flags`` = 1; a 0xFF symbol sets it to 0.
 A frame starts when ``hdr_ok``, the pool holds the whole frame or at least half
 the region, and ``flags >= MIN_FLAGS``; otherwise the engine sends idle: flags
-(flag idle) or 0xFF (all-ones idle, where a frame after ones is therefore
-preceded by at least ``MIN_FLAGS`` >= 1 flags). With ``MIN_FLAGS`` = 1 and the
-next frame ready, the closing flag is also the opening flag.
+(flag idle) or 0xFF (all-ones idle). In all-ones idle the engine turns to flags
+once the next frame's header is in hand, so a frame after ones is preceded by
+at least ``MIN_FLAGS`` >= 1 flags. With ``MIN_FLAGS`` = 1 and the next frame
+ready, the closing flag is also the opening flag.
 
 Underrun. In DATA, a byte that is not yet in the pool is an underrun: the engine
 sends the abort, posts UNDERRUN (``INFO`` = the frame's ``sent`` number), and
@@ -565,14 +569,16 @@ without touching any context. A mapped channel that is STOPPED sends its idle
 fill (flags or ones per configuration).
 
 Same channel close together. Requests for one channel come from one highway
-and are one timeslot (78 cycles) apart, so T2 holds a request whose channel is
-in T3..T9 until it leaves; this is taken only behind a command token (counted by
-a cover point) and is budgeted in the prefetch budget. It is a correct stall,
-not forwarding, because the pool read sits between context read and write.
+and are one timeslot (78 cycles) apart, so the head of the T2 hold buffer waits
+while its channel is in T3..T9 (an item that uses no context never waits);
+this is taken only behind a command token (counted by a cover point) and is
+budgeted in the prefetch budget. It is a correct stall, not forwarding, because
+the pool read sits between context read and write.
 
 Commands (tokens, as in receive; the sequences with the DMA are under
 Registers and events): start: STOPPED -> IDLE. Stop: send every frame in the
-pool, then STOPPED once the DMA reports it has stopped fetching. Abort: send the
+pool, then STOPPED once the pool is empty and the DMA has stopped fetching
+(``stopped`` in the tx wp mirror, which the DMA owns). Abort: send the
 abort now if in DATA or FCS (that frame counts as sent), then ``rp`` := the wp
 mirror (the rest of the pool is dropped) and STOPPED. Reset: fresh context
 (``rp`` := 0, ``sent`` := 0, STOPPED).
@@ -613,7 +619,8 @@ Mirror            Written by, when                  Holds
 ``rx_wp_mirror``  rx engine R6, every write-back    word pointer, ``stopped``
 ``rx_rp_mirror``  DMA, when a service's words have  word pointer
                   left the pool (completion)
-``tx_wp_mirror``  DMA pool writer, per word landed  word pointer (committed, in order)
+``tx_wp_mirror``  DMA pool writer, per word landed  word pointer (committed, in order),
+                  and at a stop                     ``stopped`` (no more fetching)
 ``tx_rp_mirror``  tx engine T9                      byte pointer, ``sent`` (8), ``stopped``
 ================  ================================  ===================================
 
@@ -875,7 +882,7 @@ RAM                 line-card (minimal)     Pts   Peak use                   SG1
 rx map              4,096 x 19 (128 x 19)   1P    1 rd/cyc engine; sw, copy  3 x 1P_4096x8
 tx map              4,096 x 19 (128 x 19)   1P    same                       3 x 1P_4096x8
 rx context          1,024 x 88 (8 x 88)     2P    1 rd + 1 wr / cyc          3 x 2P_1024x32
-tx context          1,024 x 96 (8 x 96)     2P    1 rd + 1 wr / cyc          3 x 2P_1024x32
+tx context          1,024 x 104 (8 x 104)   2P    1 rd + 1 wr / cyc          4 x 2P_1024x32
 rx config           1,024 x 41 (8 x 41)     1P    1 rd/cyc; sw               1P_1024x64
 tx config           1,024 x 32 (8 x 32)     1P    1 rd/cyc; sw               1P_1024x32
 rx, tx dma config   1,024 x 60 (8 x 60)     1P    1 rd/cyc; sw               1P_1024x64 each
@@ -887,8 +894,8 @@ rx, tx dma state    1,024 x 128 (8 x 128)   1P    1 rd or 1 wr / cyc         2 x
 rx, tx req FIFO     1,024 x 10 (8 x 3)       2P    1 push + 1 pop / cyc       2P_1024x16 each
 ==================  ======================  ====  =========================  ======================================
 
-Line-card macro area from the Liberty files: about 6.6 mm2 (maps 0.9,
-contexts 1.6, configuration 0.9, pools and tags 1.1, mirrors 0.7, DMA state
+Line-card macro area from the Liberty files: about 6.8 mm2 (maps 0.9,
+contexts 1.8, configuration 0.9, pools and tags 1.1, mirrors 0.7, DMA state
 1.1, request FIFOs 0.3). Software writes to a channel's pool registers go to
 both the engine's and the DMA's configuration RAM, so each RAM has one hardware
 reader. Minimal needs one macro per pool (2 KB) and flops elsewhere.
