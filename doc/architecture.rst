@@ -577,8 +577,8 @@ the pool read sits between context read and write.
 
 Commands (tokens, as in receive; the sequences with the DMA are under
 Registers and events): start: STOPPED -> IDLE. Stop: send every frame in the
-pool, then STOPPED once the pool is empty and the DMA has stopped fetching
-(``stopped`` in the tx wp mirror, which the DMA owns). Abort: send the
+pool, then STOPPED once the pool is empty (the command executor sends this
+token only after the DMA has reported that it fetches no more frames). Abort: send the
 abort now if in DATA or FCS (that frame counts as sent), then ``rp`` := the wp
 mirror (the rest of the pool is dropped) and STOPPED. Reset: fresh context
 (``rp`` := 0, ``sent`` := 0, STOPPED).
@@ -619,8 +619,7 @@ Mirror            Written by, when                  Holds
 ``rx_wp_mirror``  rx engine R6, every write-back    word pointer, ``stopped``
 ``rx_rp_mirror``  DMA, when a service's words have  word pointer
                   left the pool (completion)
-``tx_wp_mirror``  DMA pool writer, per word landed  word pointer (committed, in order),
-                  and at a stop                     ``stopped`` (no more fetching)
+``tx_wp_mirror``  DMA pool writer, per word landed  word pointer (committed, in order)
 ``tx_rp_mirror``  tx engine T9                      byte pointer, ``sent`` (8), ``stopped``
 ================  ================================  ===================================
 

@@ -21,6 +21,7 @@ UNITS = [
     ("unit_rx_minimal", "tb_mdh_rx_engine", "dv/unit/rx/tb.f", "minimal", [4]),
     ("unit_tx_linecard", "tb_mdh_tx_engine", "dv/unit/tx/tb.f", "linecard", [1, 2]),
     ("unit_tx_minimal", "tb_mdh_tx_engine", "dv/unit/tx/tb.f", "minimal", [3]),
+    ("unit_dma_minimal", "tb_mdh_dma", "dv/unit/dma/tb.f", "minimal", [1, 2, 3, 4]),
 ]
 
 # Top-level cases run per configuration (the rest run with `--cases`).

@@ -10,6 +10,7 @@ rtl/if/mdh_mirror_if.sv
 rtl/if/mdh_svc_if.sv
 rtl/if/mdh_fence_if.sv
 rtl/if/mdh_evq_regs_if.sv
+rtl/if/mdh_wbm_if.sv
 rtl/cdc/mdh_sync_2ff.sv
 rtl/cdc/mdh_rst_sync.sv
 rtl/cdc/mdh_afifo.sv
@@ -25,4 +26,28 @@ rtl/rx/mdh_rx_engine.sv
 rtl/tx/mdh_tx_issue.sv
 rtl/tx/mdh_tx_symbol.sv
 rtl/tx/mdh_tx_engine.sv
+rtl/buf/mdh_buf_pool.sv
+rtl/buf/mdh_buf_mirror.sv
+rtl/buf/mdh_buf_svc_fifo.sv
+rtl/buf/mdh_buf_svc.sv
+rtl/buf/mdh_bufmgr.sv
+rtl/dma/mdh_dma_fifo2.sv
+rtl/dma/mdh_dma_flags.sv
+rtl/dma/mdh_dma_txbuf.sv
+rtl/dma/mdh_dma_rx_plan.sv
+rtl/dma/mdh_dma_rx_done.sv
+rtl/dma/mdh_dma_tx_plan.sv
+rtl/dma/mdh_dma_tx_done.sv
+rtl/dma/mdh_wbm_rxpf.sv
+rtl/dma/mdh_wbm.sv
+rtl/dma/mdh_dma.sv
+rtl/hwy/mdh_hwy_align.sv
+rtl/hwy/mdh_hwy_lane.sv
+rtl/hwy/mdh_hwy_bank.sv
+rtl/map/mdh_tsmap.sv
+rtl/regs/mdh_regs_fifo.sv
+rtl/regs/mdh_regs_glob.sv
+rtl/regs/mdh_regs.sv
+rtl/regs/mdh_cmd.sv
+rtl/regs/mdh_evq.sv
 rtl/top/mdh_top.sv

@@ -96,9 +96,6 @@ package mdh_pkg;
     logic [TagW-1:0]     fence_tag;
   } event_t;
 
-  // Event entry in host memory.
-  localparam int unsigned EvPhaseBit = 31;
-
   ////// Receive status word (descriptor word 1 and pool status word) //////
   localparam int unsigned StFcsErr = 16;
   localparam int unsigned StAbort = 17;
@@ -176,10 +173,7 @@ package mdh_pkg;
 
   typedef struct packed {logic [RegionWordW-1:0] rp;} rx_rp_mirror_t;
 
-  typedef struct packed {
-    logic                   stopped;  // the DMA fetches no more frames (stop)
-    logic [RegionWordW-1:0] wp;       // words landed, in order
-  } tx_wp_mirror_t;
+  typedef struct packed {logic [RegionWordW-1:0] wp;} tx_wp_mirror_t;  // words landed, in order
 
   typedef struct packed {
     logic                   stopped;

@@ -25,12 +25,11 @@ module mdh_buf_svc
   logic [ChanW-1:0] fifo_chan;
 
   // Resolve one control op together with an engine request of the same channel.
-  function automatic req_bits_t ctl_update(req_bits_t b, svc_op_e op, logic req,
-                                           output logic push);
+  function automatic req_bits_t ctl_update(req_bits_t b, svc_op_e op, logic req, output logic push);
     req_bits_t n;
     n    = b;
     push = 1'b0;
-    unique case (op)
+    case (op)
       SvcDone: begin  // service ended: again if asked meanwhile
         if ((b.dirty || req) && !b.parked && !b.error) begin
           push = 1'b1;
@@ -105,8 +104,8 @@ module mdh_buf_svc
   assign req_cur = bits_q[svc.req_chan];
 
   always_comb begin
-    ctl_nxt = ctl_update(ctl_cur, svc.ctl_op, svc.req_valid && (svc.ctl_chan == svc.req_chan),
-                         ctl_push);
+    ctl_nxt =
+        ctl_update(ctl_cur, svc.ctl_op, svc.req_valid && (svc.ctl_chan == svc.req_chan), ctl_push);
     req_nxt = req_update(req_cur, req_push);
   end
 

@@ -2,35 +2,39 @@
 // error reports, commands, register accesses and the request FIFOs (round
 // robin); D1 reads state, configuration and mirror; D2 registers; D3 plans one
 // transaction; D4 hands it to the master and the service table.
+// Widths differ by configuration: a cast needed in one is an identity in the other.
+// verilog_format: off
+`pragma diagnostic ignore="-Wuseless-cast"
+// verilog_format: on
 module mdh_dma
   import mdh_pkg::*, mdh_cfg_pkg::*;
 (
-  input  logic               clk_i,
-  input  logic               rst_ni,
-         mdh_svc_if.dma      rx_svc,
-         mdh_svc_if.dma      tx_svc,
-         mdh_poolrd_if.src   rx_pool,
-         mdh_poolwr_if.src   tx_pool,
-         mdh_mirror_if.peer  rx_wp_mirror,
-         mdh_mirror_if.owner rx_rp_mirror,
-         mdh_mirror_if.owner tx_wp_mirror,
-         mdh_mirror_if.peer  tx_rp_mirror,
-         mdh_regbus_if.dev   cfg,
-         mdh_stream_if.snk   cmd,
-         mdh_stream_if.src   cmd_done,
-         mdh_stream_if.src   ev,
-         mdh_fence_if.snk    ev_wr,
-  output logic               wbm_cyc_o,
-  output logic               wbm_stb_o,
-  output logic               wbm_we_o,
-  output logic [       31:0] wbm_adr_o,
-  output logic [       31:0] wbm_dat_o,
-  output logic [       3:0]  wbm_sel_o,
-  input  logic [       31:0] wbm_dat_i,
-  input  logic               wbm_ack_i,
-  input  logic               wbm_err_i,
-  input  logic               wbm_stall_i,
-  output logic               init_done_o
+  input  logic                      clk_i,
+  input  logic                      rst_ni,
+         mdh_svc_if.dma             rx_svc,
+         mdh_svc_if.dma             tx_svc,
+         mdh_poolrd_if.src          rx_pool,
+         mdh_poolwr_if.src          tx_pool,
+         mdh_mirror_if.peer         rx_wp_mirror,
+         mdh_mirror_if.owner        rx_rp_mirror,
+         mdh_mirror_if.owner        tx_wp_mirror,
+         mdh_mirror_if.peer         tx_rp_mirror,
+         mdh_regbus_if.dev          cfg,
+         mdh_stream_if.snk          cmd,
+         mdh_stream_if.src          cmd_done,
+         mdh_stream_if.src          ev,
+         mdh_fence_if.snk           ev_wr,
+  output logic                      wbm_cyc_o,
+  output logic                      wbm_stb_o,
+  output logic                      wbm_we_o,
+  output logic               [31:0] wbm_adr_o,
+  output logic               [31:0] wbm_dat_o,
+  output logic               [ 3:0] wbm_sel_o,
+  input  logic               [31:0] wbm_dat_i,
+  input  logic                      wbm_ack_i,
+  input  logic                      wbm_err_i,
+  input  logic                      wbm_stall_i,
+  output logic                      init_done_o
 );
   localparam int unsigned RxStW = $bits(dma_rx_state_t);
   localparam int unsigned TxStW = $bits(dma_tx_state_t);
@@ -63,7 +67,7 @@ module mdh_dma
     logic               dir;
     logic [ChanW-1:0]   chan;
     logic [SvcIdxW-1:0] svc;
-    logic               drop;  // popped channel parked or in error
+    logic               drop;      // popped channel parked or in error
     dma_op_e            op;
     logic               sw_we;
     logic [15:0]        sw_addr;
@@ -142,7 +146,7 @@ module mdh_dma
     .mir_wp_o   (txb_mir_wp)
   );
 
-  logic s1_valid_q;
+  logic  s1_valid_q;
   item_t s1_q;
   logic lk_err, lk_halt, lk_kick, lk_stop, lk_abort;
   logic f_set_err, f_clr_err, f_set_halt, f_clr_halt, f_set_kick, f_clr_kick;
@@ -177,7 +181,7 @@ module mdh_dma
   ////// Output FIFOs: request-bit ops, events, command completions //////
   logic ctl_push, ev_push, cd_push;
   ctl_t ctl_in, ctl_head;
-  event_t ev_in;
+  event_t   ev_in;
   dma_cmd_t cd_in;
   logic ctl_valid, ctl_ready;
   logic [1:0] ctl_cnt, ev_cnt, cd_cnt;
@@ -469,11 +473,11 @@ module mdh_dma
     cd_push  = 1'b0;
     cd_in    = '{op: s1_q.op, dir: s1_q.dir, chan: s1_q.chan};
     if (s1_cpl) begin
-      ctl_push = 1'b1;
+      ctl_push  = 1'b1;
       ctl_in.op = s1_q.dir ? tx_ctl_op : rx_ctl_op;
-      ev_push = s1_q.dir ? tx_ev_valid : rx_ev_valid;
-      cd_push = s1_q.dir ? (tx_stop_done || tx_abort_done) : rx_stop_done;
-      cd_in.op = (s1_q.dir && tx_abort_done) ? DmaAbort : DmaStop;
+      ev_push   = s1_q.dir ? tx_ev_valid : rx_ev_valid;
+      cd_push   = s1_q.dir ? (tx_stop_done || tx_abort_done) : rx_stop_done;
+      cd_in.op  = (s1_q.dir && tx_abort_done) ? DmaAbort : DmaStop;
     end else if (s1_drop) begin
       ctl_push  = 1'b1;
       ctl_in.op = lk_err ? SvcError : SvcDone;
@@ -492,7 +496,7 @@ module mdh_dma
     end else if (s1_valid_q && (s1_q.kind == ItQdone)) begin
       cd_push = 1'b1;
     end else if (s1_cmd) begin
-      unique case (s1_q.op)
+      case (s1_q.op)
         DmaStart, DmaKick: begin
           ctl_push = 1'b1;
           cd_push  = 1'b1;
@@ -514,13 +518,13 @@ module mdh_dma
 
   // Flags of the S1 channel.
   always_comb begin
-    f_set_err   = s1_cmd && (s1_q.op == DmaQuiesce);
-    f_clr_err   = s1_clear || s1_abort_tx;
-    f_set_halt  = s1_clear || s1_abort_tx || (s1_stop && s1_q.dir);
-    f_clr_halt  = s1_cmd && (s1_q.op == DmaStart);
-    f_set_kick  = s1_cmd && ((s1_q.op == DmaStart) || (s1_q.op == DmaKick));
-    f_clr_kick  = s1_clear || (s1_svc && !s1_drop);
-    f_set_stop  = s1_stop;
+    f_set_err = s1_cmd && (s1_q.op == DmaQuiesce);
+    f_clr_err = s1_clear || s1_abort_tx;
+    f_set_halt = s1_clear || s1_abort_tx || (s1_stop && s1_q.dir);
+    f_clr_halt = s1_cmd && (s1_q.op == DmaStart);
+    f_set_kick = s1_cmd && ((s1_q.op == DmaStart) || (s1_q.op == DmaKick));
+    f_clr_kick = s1_clear || (s1_svc && !s1_drop);
+    f_set_stop = s1_stop;
     f_clr_stop  = s1_clear || (s1_cpl && (s1_q.dir ? (tx_stop_done || tx_abort_done) :
         rx_stop_done));
     f_set_abort = s1_abort_tx;
@@ -624,7 +628,7 @@ module mdh_dma
     cfg_wdata = '0;
     cfg_wmask = '0;
     if (!sweep_q) begin
-      unique case (s1_q.sw_addr[1:0])
+      case (s1_q.sw_addr[1:0])
         2'd0: begin
           cfg_wdata.frame_ev = s1_q.sw_wdata[1];
           cfg_wmask.frame_ev = 1'b1;
@@ -702,7 +706,10 @@ module mdh_dma
   end
 
   logic s3_valid_q, s3_halt_q, s3_kick_q, s3_abort_q, s3_err_q;
+  // D3 uses the item's channel, table index and address only.
+  /* verilator lint_off UNUSEDSIGNAL */
   item_t s3_q;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [DmaStateW-1:0] s3_state_q;
   dma_cfg_t s3_cfg_q;
   logic [DmaMirW-1:0] s3_mir_q;
@@ -733,7 +740,7 @@ module mdh_dma
   dma_tx_state_t s3_tx_st;
   logic s3_svc;
 
-  assign s3_svc = s3_valid_q && (s3_q.kind == ItSvc);
+  assign s3_svc   = s3_valid_q && (s3_q.kind == ItSvc);
   assign s3_rx_st = dma_rx_state_t'(s3_state_q[RxStW-1:0]);
   assign s3_tx_st = dma_tx_state_t'(s3_state_q[TxStW-1:0]);
 
@@ -779,7 +786,7 @@ module mdh_dma
     sw_rdata = '0;
     if (!s3_q.sw_we) begin
       if (!s3_q.sw_addr[13]) begin
-        unique case (s3_q.sw_addr[1:0])
+        case (s3_q.sw_addr[1:0])
           2'd0: sw_rdata[1] = s3_cfg_q.frame_ev;
           2'd1: begin
             sw_rdata[9:0]   = 10'(s3_cfg_q.pool_base);
@@ -804,7 +811,7 @@ module mdh_dma
   assign cfg.err = 1'b0;
 
   ////// D4: into the master and the service table //////
-  logic s4_valid_q, s4_dir_q, s4_txn;
+  logic s4_valid_q, s4_txn;
   logic [SvcIdxW-1:0] s4_svc_q;
   logic [DmaStateW-1:0] s4_state_q;
   dma_cfg_t s4_cfg_q;
@@ -821,7 +828,6 @@ module mdh_dma
   end
 
   always_ff @(posedge clk_i) begin
-    s4_dir_q   <= s3_q.dir;
     s4_svc_q   <= s3_q.svc;
     s4_state_q <= s3_state_q;
     s4_cfg_q   <= s3_cfg_q;

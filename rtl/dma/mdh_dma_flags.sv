@@ -4,31 +4,31 @@
 module mdh_dma_flags
   import mdh_pkg::*, mdh_cfg_pkg::*;
 (
-  input  logic                         clk_i,
-  input  logic                         rst_ni,
+  input  logic                              clk_i,
+  input  logic                              rst_ni,
   // Lookup and update for the S1 item.
-  input  logic                         dir_i,
-  input  logic [            ChanW-1:0] chan_i,
-  output logic                         err_o,
-  output logic                         halt_o,
-  output logic                         kick_o,
-  output logic                         stop_o,
-  output logic                         abort_o,
-  input  logic                         set_err_i,
-  input  logic                         clr_err_i,
-  input  logic                         set_halt_i,
-  input  logic                         clr_halt_i,
-  input  logic                         set_kick_i,
-  input  logic                         clr_kick_i,
-  input  logic                         set_stop_i,
-  input  logic                         clr_stop_i,
-  input  logic                         set_abort_i,
-  input  logic                         clr_abort_i,
+  input  logic                              dir_i,
+  input  logic [ChanW-1:0]                  chan_i,
+  output logic                              err_o,
+  output logic                              halt_o,
+  output logic                              kick_o,
+  output logic                              stop_o,
+  output logic                              abort_o,
+  input  logic                              set_err_i,
+  input  logic                              clr_err_i,
+  input  logic                              set_halt_i,
+  input  logic                              clr_halt_i,
+  input  logic                              set_kick_i,
+  input  logic                              clr_kick_i,
+  input  logic                              set_stop_i,
+  input  logic                              clr_stop_i,
+  input  logic                              set_abort_i,
+  input  logic                              clr_abort_i,
   // ERR seen by the master.
-  input  logic                         bus_err_i,
-  input  logic                         bus_err_dir_i,
-  input  logic [            ChanW-1:0] bus_err_chan_i,
-  output logic [1:0][NumChannels-1:0] err_bits_o
+  input  logic                              bus_err_i,
+  input  logic                              bus_err_dir_i,
+  input  logic [ChanW-1:0]                  bus_err_chan_i,
+  output logic [      1:0][NumChannels-1:0] err_bits_o
 );
   logic [1:0][NumChannels-1:0] err_q, halt_q, kick_q, stop_q;
   logic [NumChannels-1:0] abort_q;

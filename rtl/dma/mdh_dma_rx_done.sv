@@ -1,32 +1,39 @@
 // Receive service completion: new state from the service's state word, plan and
 // results; status write (with truncation patch) and FRAME_DONE at a status word,
 // rp mirror, request-bit op, and the stop check.
+// Widths differ by configuration: a cast needed in one is an identity in the other.
+// verilog_format: off
+`pragma diagnostic ignore="-Wuseless-cast"
+// verilog_format: on
 module mdh_dma_rx_done
   import mdh_pkg::*;
 (
-  input  logic                     chan_valid_i,
-  input  logic     [    ChanW-1:0] chan_i,
-  input  dma_rx_state_t            st_i,
-  input  dma_cfg_t                 cfg_i,
-  input  rx_wp_mirror_t            wp_i,
-  input  dma_plan_t                plan_i,
-  input  wk_done_t                 res_i,
-  input  logic     [         31:0] desc0_i,
-  input  logic     [         31:0] desc1_i,
-  input  logic     [     TagW-1:0] wtag_i,    // the service's transaction
-  input  logic     [     TagW-1:0] ftag_i,    // tag the status write gets
-  input  logic                     err_i,     // channel error bit (bus error or reset)
-  input  logic                     halt_i,
-  input  logic                     stop_i,    // stop pending
-  output dma_rx_state_t            st_o,
-  output logic                     mir_wr_o,
-  output rx_rp_mirror_t            mir_o,
-  output svc_op_e                  ctl_op_o,
-  output logic                     fen_valid_o,
-  output fen_entry_t               fen_o,
-  output logic                     ev_valid_o,
-  output event_t                   ev_o,
-  output logic                     stop_done_o
+  // Whole state, configuration and result words come in; each module uses its fields.
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  logic                      chan_valid_i,
+  input  logic          [ChanW-1:0] chan_i,
+  input  dma_rx_state_t             st_i,
+  input  dma_cfg_t                  cfg_i,
+  input  rx_wp_mirror_t             wp_i,
+  input  dma_plan_t                 plan_i,
+  input  wk_done_t                  res_i,
+  input  logic          [     31:0] desc0_i,
+  input  logic          [     31:0] desc1_i,
+  input  logic          [ TagW-1:0] wtag_i,        // the service's transaction
+  input  logic          [ TagW-1:0] ftag_i,        // tag the status write gets
+  input  logic                      err_i,         // channel error bit (bus error or reset)
+  input  logic                      halt_i,
+  input  logic                      stop_i,        // stop pending
+  /* verilator lint_on UNUSEDSIGNAL */
+  output dma_rx_state_t             st_o,
+  output logic                      mir_wr_o,
+  output rx_rp_mirror_t             mir_o,
+  output svc_op_e                   ctl_op_o,
+  output logic                      fen_valid_o,
+  output fen_entry_t                fen_o,
+  output logic                      ev_valid_o,
+  output event_t                    ev_o,
+  output logic                      stop_done_o
 );
   logic [RegionW-1:0] size;
   logic [RingIdxW-1:0] mask, cur_idx;
@@ -77,7 +84,7 @@ module mdh_dma_rx_done
         ev_o.info    = (plan_i.kind == PlFetch) ? 16'd1 : 16'd0;
       end
     end else begin
-      unique case (plan_i.kind)
+      case (plan_i.kind)
         PlFetch: begin
           if (own) begin
             if (!st_i.cur_valid) begin

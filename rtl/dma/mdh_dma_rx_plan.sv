@@ -1,15 +1,22 @@
 // Receive service plan (D3): the one transaction a service does, first that
 // applies: fetch the head if there is no current descriptor (or park), move
 // words below the wp mirror, prefetch the next descriptor, or nothing.
+// Widths differ by configuration: a cast needed in one is an identity in the other.
+// verilog_format: off
+`pragma diagnostic ignore="-Wuseless-cast"
+// verilog_format: on
 module mdh_dma_rx_plan
   import mdh_pkg::*;
 (
+  // Whole state, configuration and result words come in; each module uses its fields.
+  /* verilator lint_off UNUSEDSIGNAL */
   input  dma_rx_state_t               st_i,
   input  dma_cfg_t                    cfg_i,
   input  rx_wp_mirror_t               wp_i,
-  input  logic                        halt_i,   // not started: no descriptor fetch
-  input  logic                        kick_i,   // descriptors given since the last service
-  input  logic          [ChanW-1:0]   chan_i,
+  input  logic                        halt_i,  // not started: no descriptor fetch
+  input  logic                        kick_i,  // descriptors given since the last service
+  /* verilator lint_on UNUSEDSIGNAL */
+  input  logic          [  ChanW-1:0] chan_i,
   input  logic          [SvcIdxW-1:0] svc_i,
   output dma_plan_t                   plan_o,
   output wk_entry_t                   wk_o
@@ -19,7 +26,7 @@ module mdh_dma_rx_plan
   logic [RegionW-1:0] n16, n_room;
   logic failed, parked;
 
-  assign size = RegionW'({cfg_i.pool_units, 2'b00});
+  assign size   = RegionW'({cfg_i.pool_units, 2'b00});
   assign failed = st_i.failed && !kick_i;
   assign parked = st_i.parked && !kick_i;
 
@@ -77,10 +84,10 @@ module mdh_dma_rx_plan
       plan_o.kind = PlDone;
     end
 
-    unique case (plan_o.kind)
+    case (plan_o.kind)
       PlFetch: begin
         wk_o.kind = WkDesc;
-        wk_o.addr = {cfg_i.ring_base + 29'(st_i.head), 1'b0};
+        wk_o.addr = {cfg_i.ring_base + 29'(st_i.head), 1'b1};  // word 1 (OWN) first
         wk_o.n    = BeatW'(2);
       end
       PlData: begin

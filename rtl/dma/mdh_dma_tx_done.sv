@@ -1,28 +1,35 @@
 // Transmit service completion: new state from the service's state word, plan
 // and results; FRAME_DONE after a write-back, promotion of the next frame,
 // request-bit op, and the stop and abort checks.
+// Widths differ by configuration: a cast needed in one is an identity in the other.
+// verilog_format: off
+`pragma diagnostic ignore="-Wuseless-cast"
+// verilog_format: on
 module mdh_dma_tx_done
   import mdh_pkg::*;
 (
-  input  logic                     chan_valid_i,
-  input  logic     [    ChanW-1:0] chan_i,
-  input  dma_tx_state_t            st_i,
-  input  dma_cfg_t                 cfg_i,
-  input  tx_rp_mirror_t            rp_i,
-  input  dma_plan_t                plan_i,
-  input  wk_done_t                 res_i,
-  input  logic     [         31:0] desc0_i,
-  input  logic     [         31:0] desc1_i,
-  input  logic     [     TagW-1:0] wtag_i,
-  input  logic                     err_i,
-  input  logic                     halt_i,
-  input  logic                     stop_i,
-  output dma_tx_state_t            st_o,
-  output svc_op_e                  ctl_op_o,
-  output logic                     ev_valid_o,
-  output event_t                   ev_o,
-  output logic                     stop_done_o,
-  output logic                     abort_done_o
+  // Whole state, configuration and result words come in; each module uses its fields.
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  logic                      chan_valid_i,
+  input  logic          [ChanW-1:0] chan_i,
+  input  dma_tx_state_t             st_i,
+  input  dma_cfg_t                  cfg_i,
+  input  tx_rp_mirror_t             rp_i,
+  input  dma_plan_t                 plan_i,
+  input  wk_done_t                  res_i,
+  input  logic          [     31:0] desc0_i,
+  input  logic          [     31:0] desc1_i,
+  input  logic          [ TagW-1:0] wtag_i,
+  input  logic                      err_i,
+  input  logic                      halt_i,
+  input  logic                      stop_i,
+  /* verilator lint_on UNUSEDSIGNAL */
+  output dma_tx_state_t             st_o,
+  output svc_op_e                   ctl_op_o,
+  output logic                      ev_valid_o,
+  output event_t                    ev_o,
+  output logic                      stop_done_o,
+  output logic                      abort_done_o
 );
   logic [RegionW-1:0] size, pwp_sum;
   logic [RingIdxW-1:0] mask;
@@ -55,7 +62,7 @@ module mdh_dma_tx_done
         ev_o.info    = (plan_i.kind == PlFetch) ? 16'd1 : ((plan_i.kind == PlWb) ? 16'd2 : 16'd0);
       end
     end else begin
-      unique case (plan_i.kind)
+      case (plan_i.kind)
         PlWb: begin
           st_o.returned = st_i.returned + RingIdxW'(1);
           ev_valid_o = cfg_i.frame_ev;
@@ -115,9 +122,10 @@ module mdh_dma_tx_done
       more = (rp_i.sent != st_o.returned[7:0]) || (st_o.cur_valid && (st_o.cur_hdr || !halt_i)) ||
           (!halt_i && st_o.cur_valid && !st_o.nxt_valid && !st_o.failed) ||
           (!halt_i && !st_o.cur_valid && !st_o.parked);
-      if (st_o.parked && !st_o.cur_valid) begin
-        ctl_op_o = SvcPark;
-      end else if (plan_i.kind == PlPark) begin
+      // Sent frames to write back keep the channel going, even with an empty ring.
+      if (rp_i.sent != st_o.returned[7:0]) begin
+        ctl_op_o = SvcDoneMore;
+      end else if ((st_o.parked && !st_o.cur_valid) || (plan_i.kind == PlPark)) begin
         ctl_op_o = SvcPark;
       end else if (plan_i.kind == PlDone) begin
         ctl_op_o = plan_i.retry ? SvcDoneMore : SvcDone;

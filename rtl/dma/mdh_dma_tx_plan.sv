@@ -1,13 +1,20 @@
 // Transmit service plan (D3), first that applies: write back a sent frame's
 // descriptor, rewind after an abort, fetch the head (or park), read frame words
 // into the pool (header first), prefetch the next descriptor, or nothing.
+// Widths differ by configuration: a cast needed in one is an identity in the other.
+// verilog_format: off
+`pragma diagnostic ignore="-Wuseless-cast"
+// verilog_format: on
 module mdh_dma_tx_plan
   import mdh_pkg::*;
 (
+  // Whole state, configuration and result words come in; each module uses its fields.
+  /* verilator lint_off UNUSEDSIGNAL */
   input  dma_tx_state_t                 st_i,
   input  dma_cfg_t                      cfg_i,
   input  tx_rp_mirror_t                 rp_i,
   input  logic                          halt_i,    // stopped: no new frame, no fetch
+  /* verilator lint_on UNUSEDSIGNAL */
   input  logic                          kick_i,
   input  logic                          abort_i,   // abort pending: rewind once written back
   input  logic          [TxCreditW-1:0] credit_i,  // response buffer places
@@ -87,12 +94,12 @@ module mdh_dma_tx_plan
     end else if (!st_i.nxt_valid && !failed && !halt_i) begin
       plan_o.kind = PlFetch;
     end else begin
-      plan_o.kind = PlDone;
+      plan_o.kind  = PlDone;
       // Held back only by response buffer places: come back soon.
       plan_o.retry = start_ok && (left != '0) && (free > RegionW'(hdr)) && (to_wrap != '0);
     end
 
-    unique case (plan_o.kind)
+    case (plan_o.kind)
       PlWb: begin
         wk_o.kind  = WkWrite;
         wk_o.addr  = {cfg_i.ring_base + 29'(st_i.returned & mask), 1'b1};
@@ -102,7 +109,7 @@ module mdh_dma_tx_plan
       end
       PlFetch: begin
         wk_o.kind = WkDesc;
-        wk_o.addr = {cfg_i.ring_base + 29'(st_i.fetched & mask), 1'b0};
+        wk_o.addr = {cfg_i.ring_base + 29'(st_i.fetched & mask), 1'b1};  // word 1 (OWN) first
         wk_o.n    = BeatW'(2);
       end
       PlData: begin

@@ -1,24 +1,28 @@
 // Wishbone B4 pipelined master of the DMA (doc/architecture.rst, mdh_wbm): a
 // 4-deep work queue and an 8-deep fenced queue (status and event writes) with
 // sequence tags, up to 4 transactions outstanding, in-order responses, ERR per beat.
+// Widths differ by configuration: a cast needed in one is an identity in the other.
+// verilog_format: off
+`pragma diagnostic ignore="-Wuseless-cast"
+// verilog_format: on
 module mdh_wbm
   import mdh_pkg::*, mdh_cfg_pkg::*;
 (
-  input  logic             clk_i,
-  input  logic             rst_ni,
-         mdh_wbm_if.wbm    dma,
-         mdh_fence_if.snk  ev_wr,
-         mdh_poolrd_if.src rx_pool,
-  output logic             wbm_cyc_o,
-  output logic             wbm_stb_o,
-  output logic             wbm_we_o,
-  output logic [     31:0] wbm_adr_o,
-  output logic [     31:0] wbm_dat_o,
-  output logic [      3:0] wbm_sel_o,
-  input  logic [     31:0] wbm_dat_i,
-  input  logic             wbm_ack_i,
-  input  logic             wbm_err_i,
-  input  logic             wbm_stall_i
+  input  logic                    clk_i,
+  input  logic                    rst_ni,
+         mdh_wbm_if.wbm           dma,
+         mdh_fence_if.snk         ev_wr,
+         mdh_poolrd_if.src        rx_pool,
+  output logic                    wbm_cyc_o,
+  output logic                    wbm_stb_o,
+  output logic                    wbm_we_o,
+  output logic             [31:0] wbm_adr_o,
+  output logic             [31:0] wbm_dat_o,
+  output logic             [ 3:0] wbm_sel_o,
+  input  logic             [31:0] wbm_dat_i,
+  input  logic                    wbm_ack_i,
+  input  logic                    wbm_err_i,
+  input  logic                    wbm_stall_i
 );
   localparam int unsigned WkDepth = 4;
   localparam int unsigned FenDepth = 8;
@@ -72,10 +76,10 @@ module mdh_wbm
   logic [SeqW-1:0] wk_alloc_q, wk_cpl_q, fen_alloc_q, fen_cpl_q;
   logic wk_pop, fen_pop, fen_push, ev_push;
   fen_entry_t fen_in, ev_entry;
-  wk_entry_t wk_head;
+  wk_entry_t  wk_head;
   fen_entry_t fen_head;
 
-  assign wk_head  = wkq_q[wk_rd_q];
+  assign wk_head = wkq_q[wk_rd_q];
   assign fen_head = fenq_q[fen_rd_q];
 
   assign ev_entry = '{
@@ -89,6 +93,8 @@ module mdh_wbm
           dep_tag: ev_wr.dep_tag
       };
   // The DMA's status write has priority; it has checked fen_free before.
+  logic unused_ev_lsb;
+  assign unused_ev_lsb = ^ev_wr.addr[1:0];  // event entries are word aligned
   assign ev_wr.ready = !dma.fen_valid && (fen_cnt_q != 4'(FenDepth));
   assign ev_push = ev_wr.valid && ev_wr.ready;
   assign fen_push = dma.fen_valid || ev_push;
@@ -160,10 +166,10 @@ module mdh_wbm
   ctx_t ctx_q;
   logic stb_q, we_q;
   logic [31:2] adr_q;
-  logic [3:0] sel_q;
+  logic [ 3:0] sel_q;
   logic [31:0] dat_q;
-  logic [1:0] stb_slot_q;
-  logic [6:0] out_beats_q;  // accepted beats without a response
+  logic [ 1:0] stb_slot_q;
+  logic [ 6:0] out_beats_q;  // accepted beats without a response
 
   ////// Receive prefetch //////
   logic pf_busy_q, pf_start, pf_valid, pf_tag, pf_pop;
@@ -249,8 +255,7 @@ module mdh_wbm
   assign ctx_err = !ctx_q.from_ev && dma.err_bits[lk_dir][lk_chan];
 
   // WE changes only once every response of the other direction is in.
-  assign dir_block = cand_beats && !cand_err && (stb_q || (out_beats_q != '0)) &&
-      (we_q != cand_we);
+  assign dir_block = cand_beats && !cand_err && (stb_q || (out_beats_q != '0)) && (we_q != cand_we);
   assign start = !iss_active_q && cand_valid && (ot_cnt_q != 3'(OtDepth)) && !dir_block;
 
   assign ctx_active = iss_active_q || (start && !cand_err);
@@ -277,7 +282,7 @@ module mdh_wbm
       end else if (ctx.left == '0) begin
         iss_end = 1'b1;
       end else begin
-        unique case (ctx.kind)
+        case (ctx.kind)
           WkRxData: begin
             if (can_load && pf_valid) begin
               pf_pop = 1'b1;
@@ -345,8 +350,8 @@ module mdh_wbm
 
   logic [1:0] cur_slot;
   assign cur_slot = iss_active_q ? iss_slot_q : ot_tail_q;
-  assign wk_pop = iss_end && !ctx.fenced;
-  assign fen_pop = iss_end && ctx.fenced;
+  assign wk_pop   = iss_end && !ctx.fenced;
+  assign fen_pop  = iss_end && ctx.fenced;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -374,7 +379,9 @@ module mdh_wbm
         ctx_q.left <= ctx.left - BeatW'(1);
       end
       if (load) begin
-        ctx_q.adr <= ctx.adr + 30'd1;
+        // Descriptors are read OWN word first, then the address word: software
+        // writes the address before OWN, so a set OWN means the address is new.
+        ctx_q.adr <= (ctx.kind == WkDesc) ? ctx.adr - 30'd1 : ctx.adr + 30'd1;
       end
     end
     if (load) begin
@@ -389,7 +396,10 @@ module mdh_wbm
   logic rsp;
   logic [1:0] rsp_slot;
   logic rsp_hit;
+  // Slot copies for the response and retire paths; each uses the fields it needs.
+  /* verilator lint_off UNUSEDSIGNAL */
   ot_t rsp_ot;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [RegionWordW-1:0] idx_hdr, idx_dat, idx_nxt;
 
   assign rsp = wbm_ack_i || wbm_err_i;
@@ -399,9 +409,8 @@ module mdh_wbm
     rsp_slot = ot_head_q;
     rsp_hit  = 1'b0;
     for (int i = OtDepth - 1; i >= 0; i--) begin
-      if ((3'(i) < ot_cnt_q) && (ot_q[2'(ot_head_q+2'(i))].acc != ot_q[2'(ot_head_q+2'(i))].ack))
-      begin
-        rsp_slot = 2'(ot_head_q + 2'(i));
+      if ((3'(i) < ot_cnt_q) && (ot_q[(ot_head_q+2'(i))].acc != ot_q[(ot_head_q+2'(i))].ack)) begin
+        rsp_slot = (ot_head_q + 2'(i));
         rsp_hit  = 1'b1;
       end
     end
@@ -438,10 +447,9 @@ module mdh_wbm
           data: wbm_dat_i
       };
 
-  assign dma.desc_valid = rsp && wbm_ack_i && rsp_hit && (rsp_ot.kind == WkDesc) &&
-      !rsp_ot.fenced;
+  assign dma.desc_valid = rsp && wbm_ack_i && rsp_hit && (rsp_ot.kind == WkDesc) && !rsp_ot.fenced;
   assign dma.desc_svc = rsp_ot.svc;
-  assign dma.desc_idx = rsp_ot.ack[0];
+  assign dma.desc_idx = !rsp_ot.ack[0];  // word 1 first
   assign dma.desc_data = wbm_dat_i;
 
   assign dma.err_set = rsp && wbm_err_i && rsp_hit && !rsp_ot.from_ev;
@@ -450,7 +458,9 @@ module mdh_wbm
 
   ////// Retire //////
   logic ferr_full, retire;
+  /* verilator lint_off UNUSEDSIGNAL */
   ot_t head_ot;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [1:0] ferr_cnt_q, ferr_rd_q, ferr_wr_q;
   logic ferr_dir_q[4];
   logic [ChanW-1:0] ferr_chan_q[4];
@@ -583,22 +593,22 @@ module mdh_wbm
     dma.q_busy = iss_active_q && !ctx_q.from_ev && (ctx_q.dir == dma.q_dir) &&
         (ctx_q.chan == dma.q_chan);
     for (int i = 0; i < WkDepth; i++) begin
-      if ((3'(i) < wk_cnt_q) && (wkq_q[2'(wk_rd_q+2'(i))].dir == dma.q_dir) &&
-          (wkq_q[2'(wk_rd_q+2'(i))].chan == dma.q_chan)) begin
+      if ((3'(i) < wk_cnt_q) && (wkq_q[(wk_rd_q+2'(i))].dir == dma.q_dir) &&
+          (wkq_q[(wk_rd_q+2'(i))].chan == dma.q_chan)) begin
         dma.q_busy = 1'b1;
       end
     end
     for (int i = 0; i < FenDepth; i++) begin
-      if ((4'(i) < fen_cnt_q) && !fenq_q[3'(fen_rd_q+3'(i))].from_ev &&
-          (fenq_q[3'(fen_rd_q+3'(i))].dir == dma.q_dir) &&
-          (fenq_q[3'(fen_rd_q+3'(i))].chan == dma.q_chan)) begin
+      if ((4'(i) < fen_cnt_q) && !fenq_q[(fen_rd_q+3'(i))].from_ev &&
+          (fenq_q[(fen_rd_q+3'(i))].dir == dma.q_dir) &&
+          (fenq_q[(fen_rd_q+3'(i))].chan == dma.q_chan)) begin
         dma.q_busy = 1'b1;
       end
     end
     for (int i = 0; i < OtDepth; i++) begin
-      if ((3'(i) < ot_cnt_q) && !ot_q[2'(ot_head_q+2'(i))].from_ev &&
-          (ot_q[2'(ot_head_q+2'(i))].dir == dma.q_dir) &&
-          (ot_q[2'(ot_head_q+2'(i))].chan == dma.q_chan)) begin
+      if ((3'(i) < ot_cnt_q) && !ot_q[(ot_head_q+2'(i))].from_ev &&
+          (ot_q[(ot_head_q+2'(i))].dir == dma.q_dir) &&
+          (ot_q[(ot_head_q+2'(i))].chan == dma.q_chan)) begin
         dma.q_busy = 1'b1;
       end
     end

@@ -4,17 +4,17 @@
 module mdh_wbm_rxpf
   import mdh_pkg::*;
 (
-  input  logic                 clk_i,
-  input  logic                 rst_ni,
-  input  logic                 start_i,   // stream n_i words from addr_i
-  input  logic [PoolAddrW-1:0] addr_i,
-  input  logic [    BeatW-1:0] n_i,
-  input  logic                 flush_i,   // the entry ended: drop what is held or in flight
-         mdh_poolrd_if.src     pool,
-  output logic                 valid_o,   // front word held
-  output logic [         31:0] data_o,
-  output logic                 tag_o,
-  input  logic                 pop_i
+  input logic clk_i,
+  input logic rst_ni,
+  input logic start_i,  // stream n_i words from addr_i
+  input logic [PoolAddrW-1:0] addr_i,
+  input logic [BeatW-1:0] n_i,
+  input logic flush_i,  // the entry ended: drop what is held or in flight
+  mdh_poolrd_if.src pool,
+  output logic valid_o,  // front word held
+  output logic [31:0] data_o,
+  output logic tag_o,
+  input logic pop_i
 );
   localparam int unsigned Depth = 3;
 

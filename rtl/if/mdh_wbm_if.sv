@@ -4,47 +4,47 @@ interface mdh_wbm_if;
   import mdh_pkg::*;
   // Work queue push; wk_tag is the tag the entry gets. Never refused (the DMA
   // has at most SvcEntries transactions in flight).
-  logic                                   wk_valid;
-  wk_entry_t                              wk;
-  logic       [             TagW-1:0]     wk_tag;
+  logic                                                   wk_valid;
+  wk_entry_t                                              wk;
+  logic       [   TagW-1:0]                               wk_tag;
   // Fenced push from the DMA (status writes); fen_free counts free entries.
-  logic                                   fen_valid;
-  fen_entry_t                             fen;
-  logic       [             TagW-1:0]     fen_tag;
-  logic       [                  3:0]     fen_free;
+  logic                                                   fen_valid;
+  fen_entry_t                                             fen;
+  logic       [   TagW-1:0]                               fen_tag;
+  logic       [        3:0]                               fen_free;
   // Work entry retired (last response in, or cancelled).
-  logic                                   done_valid;
-  wk_done_t                               done;
+  logic                                                   done_valid;
+  wk_done_t                                               done;
   // Descriptor read data, word idx of the entry of service svc.
-  logic                                   desc_valid;
-  logic       [          SvcIdxW-1:0]     desc_svc;
-  logic                                   desc_idx;
-  logic       [                 31:0]     desc_data;
+  logic                                                   desc_valid;
+  logic       [SvcIdxW-1:0]                               desc_svc;
+  logic                                                   desc_idx;
+  logic       [       31:0]                               desc_data;
   // A DMA fenced write got ERR (BUS_ERR kind 2 is posted by the DMA).
-  logic                                   ferr_valid;
-  logic                                   ferr_ready;
-  logic                                   ferr_dir;
-  logic       [            ChanW-1:0]     ferr_chan;
+  logic                                                   ferr_valid;
+  logic                                                   ferr_ready;
+  logic                                                   ferr_dir;
+  logic       [  ChanW-1:0]                               ferr_chan;
   // ERR on a channel's write or read: set its error bit now.
-  logic                                   err_set;
-  logic                                   err_set_dir;
-  logic       [            ChanW-1:0]     err_set_chan;
+  logic                                                   err_set;
+  logic                                                   err_set_dir;
+  logic       [  ChanW-1:0]                               err_set_chan;
   // Per-channel error bits, [0] receive, [1] transmit: entries are cancelled at issue.
-  logic       [1:0][mdh_cfg_pkg::NumChannels-1:0] err_bits;
+  logic       [        1:0][mdh_cfg_pkg::NumChannels-1:0] err_bits;
   // Quiesce: is any entry of {q_dir, q_chan} queued or outstanding?
-  logic                                   q_dir;
-  logic       [            ChanW-1:0]     q_chan;
-  logic                                   q_busy;
+  logic                                                   q_dir;
+  logic       [  ChanW-1:0]                               q_chan;
+  logic                                                   q_busy;
   // Transmit read data into the response buffer: header word then data word,
   // both in one cycle when present; commit closes the open words (this
   // cycle's included), discard drops them; txb_unres returns unused reservations.
-  logic                                   txb_hdr_valid;
-  txb_word_t                              txb_hdr;
-  logic                                   txb_dat_valid;
-  txb_word_t                              txb_dat;
-  logic                                   txb_commit;
-  logic                                   txb_discard;
-  logic       [            BeatW-1:0]     txb_unres;
+  logic                                                   txb_hdr_valid;
+  txb_word_t                                              txb_hdr;
+  logic                                                   txb_dat_valid;
+  txb_word_t                                              txb_dat;
+  logic                                                   txb_commit;
+  logic                                                   txb_discard;
+  logic       [  BeatW-1:0]                               txb_unres;
 
   modport dma(
       output wk_valid,

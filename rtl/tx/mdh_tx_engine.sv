@@ -252,23 +252,22 @@ module mdh_tx_engine
   cmd_op_e sym_done_op, s8_done_op, s9_done_op;
 
   mdh_tx_symbol u_symbol (
-    .tok_i        (s7_q.tok),
-    .tok_op_i     (s7_q.op),
-    .cfg_i        (s7_cfg),
-    .need_i       (s7_q.ctx ? s7_q.need : 4'd0),
-    .ctx_i        (s7_ctx),
-    .word_i       (s7_word),
-    .tag_i        (s7_tag),
-    .wp_i         (s7_wp.wp),
-    .dma_stopped_i(s7_wp.stopped),
-    .ctx_o        (sym_ctx),
-    .sym_o        (sym),
-    .sym_n_o      (sym_n),
-    .underrun_o   (sym_underrun),
-    .sent_o       (sym_sent),
-    .freed_o      (sym_freed),
-    .done_o       (sym_done),
-    .done_op_o    (sym_done_op)
+    .tok_i(s7_q.tok),
+    .tok_op_i(s7_q.op),
+    .cfg_i(s7_cfg),
+    .need_i(s7_q.ctx ? s7_q.need : 4'd0),
+    .ctx_i(s7_ctx),
+    .word_i(s7_word),
+    .tag_i(s7_tag),
+    .wp_i(s7_wp.wp),
+    .ctx_o(sym_ctx),
+    .sym_o(sym),
+    .sym_n_o(sym_n),
+    .underrun_o(sym_underrun),
+    .sent_o(sym_sent),
+    .freed_o(sym_freed),
+    .done_o(sym_done),
+    .done_op_o(sym_done_op)
   );
 
   tx_ctx_t s8_ctx;

@@ -12,7 +12,6 @@ module mdh_tx_symbol
   input logic [31:0] word_i,  // pool word at rp
   input logic tag_i,
   input logic [RegionWordW-1:0] wp_i,  // words landed (tx wp mirror)
-  input logic dma_stopped_i,  // the DMA has stopped fetching
   output tx_ctx_t ctx_o,
   output logic [9:0] sym_o,  // bit 0 first on the line
   output logic [3:0] sym_n_o,
@@ -248,10 +247,10 @@ module mdh_tx_symbol
       end
 
     end
-    // A stop completes once the pool is empty and the DMA fetches no more.
+    // A stop completes once the pool is empty (the DMA already stopped fetching).
     if (c.stop_req && c.state == TxIdle && !c.hdr_ok && fill(
             wp_i, c.rp[RegionWordW+1:2], size_w
-        ) == '0 && dma_stopped_i) begin
+        ) == '0) begin
       c.state = TxStopped;
       c.stop_req = 1'b0;
       done_o = 1'b1;

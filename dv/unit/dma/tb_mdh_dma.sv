@@ -1,9 +1,8 @@
-// verilator --binary --timing -j 8 --top-module tb_mdh_dma -Mdir build/tb_mdh_dma -f dv/unit/dma/tb_mdh_dma.f -o simv
-// ./build/tb_mdh_dma/simv +seed=1   (minimal configuration; prints PASS or FAIL)
+// Build: verilator --binary --timing --timescale 1ns/1ps --assert -j 8 --top-module tb_mdh_dma -Mdir build/tb_mdh_dma -f dv/unit/dma/tb_mdh_dma.f -f dv/unit/dma/tb_mdh_dma_sva.f -o simv
+// Run:   ./build/tb_mdh_dma/simv +seed=1   (minimal configuration; prints PASS or FAIL)
 // Unit test of mdh_bufmgr + mdh_dma, receive direction: a behavioural receive
 // engine fills the pool, a host model keeps the rings, a Wishbone memory with
 // random STALL, ACK latency 1..3 and ERR at chosen addresses checks the master.
-`timescale 1ns / 1ps
 module tb_mdh_dma;
   import mdh_pkg::*;
   import mdh_cfg_pkg::*;
@@ -96,32 +95,22 @@ module tb_mdh_dma;
     .init_done_o (init_done_dma)
   );
 
-  // Transmit side idle in this test.
-  assign tx_pool_rd.valid = 1'b0;
-  assign tx_pool_rd.addr = '0;
-  assign tx_rp_mirror.wr_en = 1'b0;
-  assign tx_rp_mirror.wr_chan = '0;
-  assign tx_rp_mirror.wr_data = '0;
-  assign tx_wp_mirror.rd_en = 1'b0;
-  assign tx_wp_mirror.rd_chan = '0;
-  assign tx_svc.req_valid = 1'b0;
-  assign tx_svc.req_chan = '0;
 
   ////// Channel set-up //////
-  int units[NCh], base_unit[NCh], thresh[NCh], ring_log2[NCh];
+  int unit_cnt[NCh], base_unit[NCh], thresh[NCh], ring_log2[NCh];
   bit frame_ev[NCh];
 
   function automatic int rsize(int c);
-    return 4 * units[c];
+    return 4 * unit_cnt[c];
   endfunction
 
   initial begin
     int u;
     u = 0;
     for (int c = 0; c < NCh; c++) begin
-      units[c] = (c % 4 == 0) ? 4 : ((c % 4 == 1) ? 16 : ((c % 4 == 2) ? 8 : 12));
+      unit_cnt[c]  = (c % 4 == 0) ? 4 : ((c % 4 == 1) ? 16 : ((c % 4 == 2) ? 8 : 12));
       base_unit[c] = u;
-      u += units[c];
+      u += unit_cnt[c];
       thresh[c] = (c == 2) ? 4 : 0;
       ring_log2[c] = (c % 2 == 0) ? 2 : 3;
       frame_ev[c] = (c != 6);
@@ -151,7 +140,7 @@ module tb_mdh_dma;
   // Ordering rule bookkeeping: per buffer, data words acknowledged / outstanding.
   int buf_acked[int], buf_pend[int];
   int st_acked[string];  // status writes acknowledged per channel and index
-  int ev_seen[string];
+  int ev_seen [string];
 
   function automatic int buf_id(logic [31:0] a);
     return int'((a - BufBase) / BufStride);
@@ -176,8 +165,8 @@ module tb_mdh_dma;
     bit acc;
     if (!rst_n) begin
       wbm_stall <= 1'b0;
-      wbm_ack <= 1'b0;
-      wbm_err <= 1'b0;
+      wbm_ack   <= 1'b0;
+      wbm_err   <= 1'b0;
       wbm_dat_i <= '0;
     end else begin
       // Protocol checks of the master.
@@ -190,10 +179,10 @@ module tb_mdh_dma;
       acc = wbm_stb && !wbm_stall;
       if (acc) begin
         wb_req_t r;
-        longint d;
+        longint  d;
         if (outstanding != 0 && wbm_we != out_we) fail("WE changed with responses outstanding");
         if (wbm_adr[1:0] != 2'b00) fail("unaligned address");
-        r.we = wbm_we;
+        r.we  = wbm_we;
         r.adr = wbm_adr;
         r.dat = wbm_dat_o;
         r.sel = wbm_sel;
@@ -214,7 +203,8 @@ module tb_mdh_dma;
         beats++;
         if (wbm_we) on_accept_write(r);
       end
-      outstanding = outstanding + (acc ? 1 : 0);
+      // Responses count when the master sees them.
+      outstanding = outstanding + (acc ? 1 : 0) - ((wbm_ack || wbm_err) ? 1 : 0);
       prev_stb_stalled = wbm_stb && wbm_stall;
       prev_adr = wbm_adr;
       prev_we = wbm_we;
@@ -222,12 +212,11 @@ module tb_mdh_dma;
       prev_dat = wbm_dat_o;
       // Next cycle's stall and response.
       wbm_stall <= ($urandom_range(1, 0) == 1);
-      wbm_ack <= 1'b0;
-      wbm_err <= 1'b0;
+      wbm_ack   <= 1'b0;
+      wbm_err   <= 1'b0;
       if (rq.size() != 0 && rq[0].due <= cycle + 1) begin
         wb_req_t r;
         r = rq.pop_front();
-        outstanding--;
         if (r.err) begin
           wbm_err <= 1'b1;
           on_error(r);
@@ -265,7 +254,7 @@ module tb_mdh_dma;
   function automatic frame_t make_frame(int c);
     frame_t f;
     int kind;
-    f.len = $urandom_range(c % 4 == 0 ? 40 : 150, 1);
+    f.len = $urandom_range(((rsize(c) - 2) * 4 - 4 < 150) ? (rsize(c) - 2) * 4 - 4 : 150, 1);
     for (int i = 0; i < f.len; i++) f.data.push_back(byte'($urandom()));
     f.status = 32'(f.len);
     kind = $urandom_range(9, 0);
@@ -276,11 +265,16 @@ module tb_mdh_dma;
     return f;
   endfunction
 
+  int rd_chan_d1 = -1, rd_chan_d2 = -1, rd_next = 0;
+  int clr_req = -1;
+  bit clr_stop = 0;
+  bit clr_done = 0;
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      rx_pool_wr.valid <= 1'b0;
+      rx_pool_wr.valid   <= 1'b0;
       rx_wp_mirror.wr_en <= 1'b0;
-      rx_svc.req_valid <= 1'b0;
+      rx_svc.req_valid   <= 1'b0;
       rx_rp_mirror.rd_en <= 1'b0;
       for (int c = 0; c < NCh; c++) begin
         eng_wp[c] = 0;
@@ -290,17 +284,33 @@ module tb_mdh_dma;
         eng_pause[c] = 0;
       end
     end else if (init_done_buf) begin
-      // rp mirror: one channel per cycle, data the cycle after.
-      if (rx_rp_mirror.rd_en) eng_rp_seen[rp_rd_chan] = int'(rx_rp_mirror.rd_data.rp);
-      if (rx_rp_mirror.rd_en) rp_rd_chan = (rp_rd_chan + 1) % NCh;
-      rx_rp_mirror.rd_en <= 1'b1;
-      rx_rp_mirror.rd_chan <= ChanW'((rx_rp_mirror.rd_en ? (rp_rd_chan) : 0));
-      // Mirror and request follow the pool write by one cycle.
-      rx_wp_mirror.wr_en <= mir_pend;
-      rx_wp_mirror.wr_chan <= ChanW'(mir_chan);
-      rx_wp_mirror.wr_data <= '{stopped: 1'b0, wp: RegionWordW'(mir_wp)};
+      // rp mirror: one channel per cycle; its data are here two edges later.
+      if (rd_chan_d2 >= 0) eng_rp_seen[rd_chan_d2] = int'(rx_rp_mirror.rd_data.rp);
+      rd_chan_d2 = rd_chan_d1;
+      rd_chan_d1 = rd_next;
+      rx_rp_mirror.rd_en   <= 1'b1;
+      rx_rp_mirror.rd_chan <= ChanW'(rd_next);
+      rd_next = (rd_next + 1) % NCh;
+      // Mirror and request follow the pool write by one cycle; a channel reset
+      // takes a cycle without one.
       rx_svc.req_valid <= req_pend;
-      rx_svc.req_chan <= ChanW'(mir_chan);
+      rx_svc.req_chan  <= ChanW'(mir_chan);
+      if (mir_pend) begin
+        rx_wp_mirror.wr_en   <= 1'b1;
+        rx_wp_mirror.wr_chan <= ChanW'(mir_chan);
+        rx_wp_mirror.wr_data <= '{stopped: 1'b0, wp: RegionWordW'(mir_wp)};
+      end else if (clr_req >= 0) begin
+        rx_wp_mirror.wr_en <= 1'b1;
+        rx_wp_mirror.wr_chan <= ChanW'(clr_req);
+        // Channel reset (wp := 0), or the engine stopped (same wp, stopped set).
+        rx_wp_mirror.wr_data <= clr_stop ?
+        '{stopped: 1'b1, wp: RegionWordW'(eng_wp[clr_req])}
+        : '0;
+        clr_req  = -1;
+        clr_done = 1;
+      end else begin
+        rx_wp_mirror.wr_en <= 1'b0;
+      end
       mir_pend = 0;
       req_pend = 0;
       rx_pool_wr.valid <= 1'b0;
@@ -344,8 +354,8 @@ module tb_mdh_dma;
             mir_pend = 1;
             mir_chan = c;
             mir_wp = eng_wp[c];
-            req_pend = last || (fill >= ((thresh[c] != 0) ? thresh[c] : ((units[c] < 16) ?
-                units[c] : 16)));
+            req_pend = last || (fill >= ((thresh[c] != 0) ? thresh[c] : ((unit_cnt[c] < 16) ?
+                unit_cnt[c] : 16)));
             if (last) eng_active[c] = 0;
             rr = (c + 1) % NCh;
             break;
@@ -365,6 +375,7 @@ module tb_mdh_dma;
   int rearm_q[$];  // c*8+i, re-armed after a delay
   longint rearm_t[$];
   int ch3_uses = 0;
+  longint rearm_last[NCh], rearm_last_prev[NCh];
 
   function automatic logic [31:0] desc_addr(int c, int i);
     return RingBase + 32'(256 * c + 8 * i);
@@ -393,8 +404,8 @@ module tb_mdh_dma;
   function automatic int ring_of(logic [31:0] a, output int i, output bit st);
     int c;
     if (a < RingBase || a >= RingBase + 32'(256 * NCh)) return -1;
-    c = int'((a - RingBase) / 256);
-    i = int'(((a - RingBase) % 256) / 8);
+    c  = int'((a - RingBase) / 256);
+    i  = int'(((a - RingBase) % 256) / 8);
     st = a[2];
     return c;
   endfunction
@@ -422,12 +433,18 @@ module tb_mdh_dma;
     c = ring_of(r.adr, i, st);
     if (c < 0 || !st) return;
     id = buf_id(d_buf[c][i]);
-    if (exp_q[c].size() == 0) return;
+    if (exp_q[c].size() == 0 || chan_err[c]) return;
     f = exp_q[c][0];
     words = (((f.len < d_size[c][i]) ? f.len : d_size[c][i]) + 3) / 4;
     if (d_buf[c][i] != ErrBase && (buf_pend[id] != 0 || buf_acked[id] != words))
-      fail($sformatf("ch%0d idx%0d: status write before its data: %0d acked of %0d, %0d open",
-                     c, i, buf_acked[id], words, buf_pend[id]));
+      fail($sformatf(
+           "ch%0d idx%0d: status write before its data: %0d acked of %0d, %0d open",
+           c,
+           i,
+           buf_acked[id],
+           words,
+           buf_pend[id]
+           ));
   endtask
 
   task automatic on_ack_write(wb_req_t r);
@@ -444,14 +461,16 @@ module tb_mdh_dma;
     end
     c = ring_of(r.adr, i, st);
     if (c >= 0 && st) on_status(c, i, r.dat);
+    if (r.adr >= TxRingBase && r.adr < TxRingBase + 32'(256 * NCh) && r.adr[2])
+      on_tx_wb(int'((r.adr - TxRingBase) / 256), int'(((r.adr - TxRingBase) % 256) / 8), r);
   endtask
 
   task automatic on_error(wb_req_t r);
     int c, i;
     bit st;
+    if (is_err(r.adr)) chan_err[3] = 1;
     c = ring_of(r.adr, i, st);
     if (c >= 0) chan_err[c] = 1;
-    for (int k = 0; k < NCh; k++) if (r.adr == ErrBase && k == 3) chan_err[3] = 1;
   endtask
 
   task automatic on_status(int c, int i, logic [31:0] s);
@@ -493,8 +512,138 @@ module tb_mdh_dma;
     exp_idx[c] = (exp_idx[c] + 1) % (1 << ring_log2[c]);
     rearm_q.push_back(8 * c + i);
     // Some channels get their descriptors back late, so their rings run empty.
-    rearm_t.push_back(cycle + ((c % 3 == 0) ? longint'($urandom_range(3000, 0)) :
-                                              longint'($urandom_range(100, 0))));
+    // Software gives descriptors back in ring order.
+    rearm_last[c] = cycle +
+        ((c % 3 == 0) ? longint'($urandom_range(3000, 0)) : longint'($urandom_range(100, 0)));
+    if (rearm_last_prev[c] > rearm_last[c]) rearm_last[c] = rearm_last_prev[c];
+    rearm_last_prev[c] = rearm_last[c];
+    rearm_t.push_back(rearm_last[c]);
+  endtask
+
+  ////// Behavioural transmit engine: reads frames out of the pool //////
+  localparam logic [31:0] TxRingBase = 32'h0002_0000;  // transmit ring of channel c at + 0x100*c
+  localparam int TxFramesPerCh = 24;
+  byte tx_exp[NCh][$][$];  // frames given to the DMA, per channel, in ring order
+  int tx_rp[NCh], tx_wp_seen[NCh], tx_sent[NCh], tx_left[NCh], tx_done[NCh], tx_wb[NCh];
+  bit tx_in_frame[NCh];
+  byte tx_got[NCh][$];
+  int txr_d3 = -1, txr_d1 = -1, txr_d2 = -1, txw_next = 0, txw_d1 = -1, txw_d2 = -1;
+  int tx_rr = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      tx_pool_rd.valid   <= 1'b0;
+      tx_rp_mirror.wr_en <= 1'b0;
+      tx_wp_mirror.rd_en <= 1'b0;
+      tx_svc.req_valid   <= 1'b0;
+      for (int c = 0; c < NCh; c++) begin
+        tx_rp[c] = 0;
+        tx_wp_seen[c] = 0;
+        tx_sent[c] = 0;
+        tx_in_frame[c] = 0;
+        tx_done[c] = 0;
+      end
+    end else if (init_done_buf) begin
+      // wp mirror polled round robin; data two edges later.
+      if (txw_d2 >= 0) tx_wp_seen[txw_d2] = int'(tx_wp_mirror.rd_data.wp);
+      txw_d2 = txw_d1;
+      txw_d1 = txw_next;
+      tx_wp_mirror.rd_en   <= 1'b1;
+      tx_wp_mirror.rd_chan <= ChanW'(txw_next);
+      txw_next = (txw_next + 1) % NCh;
+      tx_rp_mirror.wr_en <= 1'b0;
+      tx_svc.req_valid   <= 1'b0;
+      // A pool word read two edges ago arrives now.
+      if (txr_d3 >= 0) begin
+        int c;
+        c = txr_d3;
+        if (!tx_pool_rd.rvalid) fail("tx pool read data missing");
+        if (!tx_in_frame[c]) begin
+          if (!tx_pool_rd.rtag) fail($sformatf("tx ch%0d: header word without tag", c));
+          tx_left[c] = int'(tx_pool_rd.rdata[13:0]);
+          tx_in_frame[c] = 1;
+          tx_got[c].delete();
+        end else begin
+          if (tx_pool_rd.rtag) fail($sformatf("tx ch%0d: data word with tag", c));
+          for (int b = 0; b < 4; b++)
+          if (tx_left[c] > 0) begin
+            tx_got[c].push_back(byte'(tx_pool_rd.rdata[8*b+:8]));
+            tx_left[c]--;
+          end
+        end
+        if (tx_in_frame[c] && tx_left[c] == 0) begin
+          byte e[$];
+          tx_in_frame[c] = 0;
+          if (tx_exp[c].size() == 0) fail($sformatf("tx ch%0d: frame not given", c));
+          else begin
+            e = tx_exp[c].pop_front();
+            if (e != tx_got[c]) fail($sformatf("tx ch%0d frame %0d differs", c, tx_done[c]));
+          end
+          tx_sent[c] = (tx_sent[c] + 1) % 256;
+          tx_done[c]++;
+        end
+        tx_rp[c] = (tx_rp[c] + 1 == rsize(c)) ? 0 : tx_rp[c] + 1;
+        tx_rp_mirror.wr_en <= 1'b1;
+        tx_rp_mirror.wr_chan <= ChanW'(c);
+        tx_rp_mirror.wr_data <= '{stopped: 1'b0, sent: 8'(tx_sent[c]), rp: 14'(4 * tx_rp[c])};
+        tx_svc.req_valid <= 1'b1;
+        tx_svc.req_chan <= ChanW'(c);
+      end
+      txr_d3 = txr_d2;
+      txr_d2 = txr_d1;
+      txr_d1 = -1;
+      tx_pool_rd.valid <= 1'b0;
+      // One read at a time per channel: the next after the previous landed.
+      if ($urandom_range(3, 0) != 0) begin
+        for (int k = 0; k < NCh; k++) begin
+          int c;
+          c = (tx_rr + k) % NCh;
+          if (tx_wp_seen[c] != tx_rp[c] && txr_d3 != c && txr_d2 != c) begin
+            tx_pool_rd.valid <= 1'b1;
+            tx_pool_rd.addr  <= PoolAddrW'(4 * base_unit[c] + tx_rp[c]);
+            txr_d1 = c;
+            tx_rr  = (c + 1) % NCh;
+            break;
+          end
+        end
+      end
+    end
+  end
+
+  // Give a transmit frame at ring index i of channel c.
+  int tx_given[NCh];
+  task automatic tx_arm(int c, int i);
+    int len;
+    logic [31:0] b;
+    byte f[$];
+    b = BufBase + 32'(BufStride * next_buf);
+    next_buf++;
+    len = $urandom_range(((rsize(c) - 3) * 4 < 120) ? (rsize(c) - 3) * 4 : 120, 1);
+    for (int k = 0; k < len; k++) f.push_back(byte'($urandom()));
+    for (int w = 0; w < (len + 3) / 4; w++) begin
+      logic [31:0] x;
+      x = '0;
+      for (int k = 0; k < 4; k++) if (4 * w + k < len) x[8*k+:8] = f[4*w+k];
+      mem[b+32'(4*w)] = x;
+    end
+    tx_exp[c].push_back(f);
+    tx_given[c]++;
+    mem[TxRingBase+32'(256*c+8*i)]   = b;
+    mem[TxRingBase+32'(256*c+8*i+4)] = 32'h8000_0000 | 32'(len);
+  endtask
+
+  // A write-back lands: descriptors return in ring order, after their frame left.
+  task automatic on_tx_wb(int c, int i, wb_req_t r);
+    if (r.sel != 4'b1000 || r.dat[31:24] != 8'h00) fail("tx write-back not OWN := 0");
+    if (i != tx_wb[c] % 4)
+      fail($sformatf("tx ch%0d: write-back of %0d, expected %0d", c, i, tx_wb[c] % 4));
+    tx_wb[c]++;
+    if (tx_wb[c] > tx_done[c]) fail($sformatf("tx ch%0d: write-back before the frame was sent", c));
+    st_acked[$sformatf("t%0d.%0d", c, i)]++;
+    if (tx_given[c] < TxFramesPerCh) begin
+      tx_arm(c, i);
+      send_cmd1(DmaKick, 1'b1, c);
+    end
   endtask
 
   ////// Commands //////
@@ -510,12 +659,9 @@ module tb_mdh_dma;
         void'(cmd_q.pop_front());
         cmd_sent++;
       end
-      if ((!dma_cmd.valid || dma_cmd.ready) && cmd_q.size() > (dma_cmd.valid && dma_cmd.ready ?
-                                                                  0 : 0)) begin
+      if (!dma_cmd.valid || dma_cmd.ready) begin
         dma_cmd.valid <= (cmd_q.size() != 0) && ($urandom_range(3, 0) != 0);
         if (cmd_q.size() != 0) dma_cmd.data <= cmd_q[0];
-      end else if (!dma_cmd.valid || dma_cmd.ready) begin
-        dma_cmd.valid <= 1'b0;
       end
     end
   end
@@ -538,6 +684,10 @@ module tb_mdh_dma;
     cmd_q.push_back('{op: op, dir: 1'b0, chan: ChanW'(c)});
   endtask
 
+  task automatic send_cmd1(dma_op_e op, bit dir, int c);
+    cmd_q.push_back('{op: op, dir: dir, chan: ChanW'(c)});
+  endtask
+
   task automatic wait_done(dma_op_e op, int c);
     string k;
     k = $sformatf("%0d.%0d.%0d", op, 0, c);
@@ -550,9 +700,9 @@ module tb_mdh_dma;
   int ev_err_exp = 0, ev_err_got = 0;
   bit ev_exp_err[$];
   typedef struct {
-    logic [31:0] addr;
-    logic [31:0] data;
-    bit          dep_valid;
+    logic [31:0]     addr;
+    logic [31:0]     data;
+    bit              dep_valid;
     logic [TagW-1:0] dep_tag;
   } evw_t;
   evw_t evw_q[$];
@@ -564,10 +714,10 @@ module tb_mdh_dma;
     end else begin
       if (ev_dma.valid && ev_dma.ready) begin
         event_t e;
-        evw_t w;
+        evw_t   w;
         e = ev_dma.data;
         ev_n++;
-        if (e.dir != 1'b0) fail("event for transmit");
+
         case (e.ev_type)
           EvFrameDone: begin
             ev_frame++;
@@ -575,8 +725,13 @@ module tb_mdh_dma;
             if (!frame_ev[e.chan]) fail("FRAME_DONE with FRAME_EV = 0");
           end
           EvRingEmpty: begin
+            bit any;
             ev_empty++;
-            need_kick[e.chan] = 1;
+            // Software kicks at once if it has given descriptors meanwhile.
+            any = 0;
+            for (int i = 0; i < (1 << ring_log2[e.chan]); i++) any |= d_armed[e.chan][i];
+            if (any && !chan_err[e.chan]) send_cmd(DmaKick, int'(e.chan));
+            else need_kick[e.chan] = 1;
           end
           EvBusErr: begin
             ev_buserr[e.chan]++;
@@ -611,17 +766,12 @@ module tb_mdh_dma;
     end else begin
       if (ev_wr.valid && ev_wr.ready) void'(evw_q.pop_front());
       if (!ev_wr.valid || ev_wr.ready) begin
-        if (evw_q.size() > (ev_wr.valid && ev_wr.ready ? 1 : 0) || (!(ev_wr.valid &&
-            ev_wr.ready) && evw_q.size() != 0)) begin
-          evw_t w;
-          w = (ev_wr.valid && ev_wr.ready) ? evw_q[1] : evw_q[0];
-          ev_wr.valid <= 1'b1;
-          ev_wr.addr <= w.addr;
-          ev_wr.data <= w.data;
-          ev_wr.dep_valid <= w.dep_valid;
-          ev_wr.dep_tag <= w.dep_tag;
-        end else begin
-          ev_wr.valid <= 1'b0;
+        ev_wr.valid <= (evw_q.size() != 0) && ($urandom_range(3, 0) != 0);
+        if (evw_q.size() != 0) begin
+          ev_wr.addr <= evw_q[0].addr;
+          ev_wr.data <= evw_q[0].data;
+          ev_wr.dep_valid <= evw_q[0].dep_valid;
+          ev_wr.dep_tag <= evw_q[0].dep_tag;
         end
       end
       if (ev_wr.done_valid) begin
@@ -641,7 +791,7 @@ module tb_mdh_dma;
     if (r.dat[30:27] != 4'(EvFrameDone)) return;
     c = int'(r.dat[25:16]);
     i = int'(r.dat[11:0]);
-    k = $sformatf("%0d.%0d", c, i);
+    k = r.dat[26] ? $sformatf("t%0d.%0d", c, i) : $sformatf("%0d.%0d", c, i);
     if (!ev_seen.exists(k)) ev_seen[k] = 0;
     ev_seen[k]++;
     if (!st_acked.exists(k) || st_acked[k] < ev_seen[k])
@@ -669,12 +819,12 @@ module tb_mdh_dma;
   task automatic configure(int c);
     logic [31:0] q;
     reg_access(1, cfg_addr(0, c, 0), {30'b0, frame_ev[c], 1'b0}, q);
-    reg_access(1, cfg_addr(0, c, 1), 32'(base_unit[c]) | (32'(units[c]) << 10) |
-               (32'(thresh[c]) << 22), q);
+    reg_access(1, cfg_addr(0, c, 1),
+               32'(base_unit[c]) | (32'(unit_cnt[c]) << 10) | (32'(thresh[c]) << 22), q);
     reg_access(1, cfg_addr(0, c, 2), RingBase + 32'(256 * c), q);
     reg_access(1, cfg_addr(0, c, 3), 32'(ring_log2[c]), q);
     reg_access(0, cfg_addr(0, c, 1), 0, q);
-    if (q !== (32'(base_unit[c]) | (32'(units[c]) << 10) | (32'(thresh[c]) << 22)))
+    if (q !== (32'(base_unit[c]) | (32'(unit_cnt[c]) << 10) | (32'(thresh[c]) << 22)))
       fail($sformatf("ch%0d RX_POOL read back %h", c, q));
     reg_access(0, cfg_addr(0, c, 2), 0, q);
     if (q !== RingBase + 32'(256 * c)) fail($sformatf("ch%0d RX_RING read back %h", c, q));
@@ -698,13 +848,10 @@ module tb_mdh_dma;
     eng_active[c] = 0;
     eng_wp[c] = 0;
     eng_rp_seen[c] = 0;
-    force rx_wp_mirror.wr_en = 1'b1;
-    force rx_wp_mirror.wr_chan = ChanW'(c);
-    force rx_wp_mirror.wr_data = '0;
-    @(posedge clk);
-    release rx_wp_mirror.wr_en;
-    release rx_wp_mirror.wr_chan;
-    release rx_wp_mirror.wr_data;
+    clr_done = 0;
+    clr_req = c;
+    while (!clr_done) @(posedge clk);
+    repeat (2) @(posedge clk);
     send_cmd(DmaClear, c);
     wait_done(DmaClear, c);
     // Remove re-arms of the old ring, then a fresh ring.
@@ -721,12 +868,74 @@ module tb_mdh_dma;
     eng_pause[c] = 0;
   endtask
 
+  // Debug trace of one channel's services: +trace=<chan>.
+  int trace_ch = -1;
+  always @(posedge clk) begin
+    if (trace_ch >= 0 && u_dma.s4_valid_q && u_dma.s4_wk_q.chan == ChanW'(trace_ch) &&
+        !u_dma.s4_wk_q.dir)
+      $display(
+          "%0d plan kind %0d n %0d skip %0d pool %0d addr %h st.rp %0d",
+          cycle,
+          u_dma.s4_plan_q.kind,
+          u_dma.s4_plan_q.n,
+          u_dma.s4_plan_q.skip,
+          u_dma.s4_wk_q.pool_addr,
+          {
+            u_dma.s4_wk_q.addr, 2'b00
+          },
+          u_dma.s4_state_q[11:0]
+      );
+    if (trace_ch >= 0 && u_dma.wbi.done_valid && u_dma.tb_chan_q[u_dma.wbi.done.svc] ==
+        ChanW'(trace_ch) && !u_dma.tb_dir_q[u_dma.wbi.done.svc])
+      $display(
+          "%0d done beats %0d words %0d st %0d %h fail %0d",
+          cycle,
+          u_dma.wbi.done.beats,
+          u_dma.wbi.done.words,
+          u_dma.wbi.done.st_found,
+          u_dma.wbi.done.st_word,
+          u_dma.wbi.done.failed
+      );
+    if (trace_ch >= 0 && rx_pool_wr.valid && rx_pool_wr.addr >= PoolAddrW'(4 * base_unit[trace_ch])
+        && rx_pool_wr.addr < PoolAddrW'(4 * base_unit[trace_ch] + rsize(
+            trace_ch
+        )))
+      $display(
+          "%0d pool wr %0d %h tag %0d", cycle, rx_pool_wr.addr, rx_pool_wr.data, rx_pool_wr.tag
+      );
+  end
+
+  always @(posedge clk) begin
+    if (trace_ch >= 100 && u_dma.s4_valid_q && u_dma.s4_wk_q.chan == ChanW'(trace_ch - 100) &&
+        u_dma.s4_plan_q.kind != PlDone)
+      $display(
+          "%0d tx plan kind %0d n %0d hdr %0d ret %0d",
+          cycle,
+          u_dma.s4_plan_q.kind,
+          u_dma.s4_plan_q.n,
+          u_dma.s4_plan_q.hdr,
+          u_dma.s4_state_q[25:14]
+      );
+    if (trace_ch >= 100 && tx_svc.req_valid && tx_svc.req_chan == ChanW'(trace_ch - 100))
+      $display("%0d tx req sent %0d", cycle, tx_sent[trace_ch-100]);
+    if (trace_ch >= 100 && u_dma.s1_valid_q && u_dma.s1_q.dir && u_dma.s1_q.chan == ChanW'(trace_ch - 100))
+      $display(
+          "%0d tx s1 kind %0d drop %0d err %0d ctl %0d",
+          cycle,
+          u_dma.s1_q.kind,
+          u_dma.s1_drop,
+          u_dma.lk_err,
+          u_dma.ctl_in.op
+      );
+  end
+
   ////// Sequence //////
   int resets = 0;
   initial begin
     int total;
     logic [31:0] q;
     void'($value$plusargs("seed=%d", seed));
+    void'($value$plusargs("trace=%d", trace_ch));
     void'($urandom(seed));
     dma_bus.req = 1'b0;
     repeat (5) @(posedge clk);
@@ -739,6 +948,15 @@ module tb_mdh_dma;
     // The status write of channel 5, index 3, fails once.
     err_once.push_back(desc_addr(5, 3) + 4);
     for (int c = 0; c < NCh; c++) send_cmd(DmaStart, c);
+    // Transmit: same regions in the transmit pool, rings of 4 frames.
+    for (int c = 0; c < NCh; c++) begin
+      reg_access(1, {3'b000, 1'b1, 10'(c), 2'd0}, {30'b0, frame_ev[c], 1'b0}, q);
+      reg_access(1, {3'b000, 1'b1, 10'(c), 2'd1}, 32'(base_unit[c]) | (32'(unit_cnt[c]) << 10), q);
+      reg_access(1, {3'b000, 1'b1, 10'(c), 2'd2}, TxRingBase + 32'(256 * c), q);
+      reg_access(1, {3'b000, 1'b1, 10'(c), 2'd3}, 32'd2, q);
+      for (int i = 0; i < 4; i++) tx_arm(c, i);
+      send_cmd1(DmaStart, 1'b1, c);
+    end
     fork
       begin : rearm
         forever begin
@@ -781,12 +999,30 @@ module tb_mdh_dma;
           repeat (1000) @(posedge clk);
           total = 0;
           for (int c = 0; c < NCh; c++)
-            if (frames_made[c] == FramesPerCh && exp_q[c].size() == 0 && !eng_active[c]) total++;
-        end while (total != NCh || reset_req.size() != 0 || cmd_q.size() != 0);
+          if (frames_made[c] == FramesPerCh && exp_q[c].size() == 0 && !eng_active[c] &&
+              tx_wb[c] == TxFramesPerCh)
+            total++;
+        end while (total != NCh || reset_req.size() != 0 || cmd_q.size() != 0 ||
+                   evw_q.size() != 0 || ev_done != ev_written);
       end
     join_any
     disable fork;
     repeat (200) @(posedge clk);
+    // Receive stop: the engine reports STOPPED; done once every word is moved.
+    eng_pause[1] = 1;
+    clr_stop = 1;
+    clr_done = 0;
+    clr_req = 1;
+    while (!clr_done) @(posedge clk);
+    send_cmd(DmaStop, 1);
+    fork
+      wait_done(DmaStop, 1);
+      begin
+        repeat (5000) @(posedge clk);
+        fail("receive stop not completed");
+      end
+    join_any
+    disable fork;
     // Status registers: HEAD and BUS_ERR of each channel.
     for (int c = 0; c < NCh; c++) begin
       reg_access(0, cfg_addr(1, c, 0), 0, q);
@@ -796,15 +1032,19 @@ module tb_mdh_dma;
       $display("ch%0d: frames %0d delivered %0d lost %0d bus_err %0d", c, frames_made[c],
                delivered[c], lost[c], ev_buserr[c]);
       if (delivered[c] + lost[c] != frames_made[c]) fail($sformatf("ch%0d frame count", c));
+      $display("ch%0d tx: given %0d sent %0d written back %0d", c, tx_given[c], tx_done[c],
+               tx_wb[c]);
+      if (tx_given[c] != TxFramesPerCh || tx_done[c] != TxFramesPerCh || tx_wb[c] != TxFramesPerCh)
+        fail($sformatf("ch%0d transmit frame count", c));
       if ((c != 3 && c != 5) && (lost[c] != 0 || ev_buserr[c] != 0))
         fail($sformatf("ch%0d lost frames without an error of its own", c));
     end
     if (ev_buserr[3] == 0 || ev_buserr[5] == 0) fail("injected bus errors not reported");
-    if (ev_done != ev_written) fail($sformatf("event writes %0d, results %0d", ev_written,
-                                              ev_done));
+    if (ev_done != ev_written)
+      fail($sformatf("event writes %0d, results %0d", ev_written, ev_done));
     if (ev_err_got != ev_err_exp) fail("event write ERR not reported");
-    if (cmd_sent != cmd_done_n) fail($sformatf("commands %0d, completions %0d", cmd_sent,
-                                               cmd_done_n));
+    if (cmd_sent != cmd_done_n)
+      fail($sformatf("commands %0d, completions %0d", cmd_sent, cmd_done_n));
     $display("cycles %0d busy %0d beats %0d status %0d events %0d (frame %0d empty %0d) resets %0d",
              cycle, busy_cycles, beats, stat_writes, ev_n, ev_frame, ev_empty, resets);
     if (errors == 0) $display("PASS");

@@ -83,7 +83,7 @@ module tb_mdh_tx_engine;
     rd_p2  <= rd_p1;
     tag_p2 <= tag_p1;
     if (rp_mirror.wr_en) rp_tab[rp_mirror.wr_chan] <= rp_mirror.wr_data;
-    if (wp_mirror.rd_en) wp_rd_q <= '{stopped: 1'b0, wp: wp_tab[wp_mirror.rd_chan]};
+    if (wp_mirror.rd_en) wp_rd_q <= '{wp: wp_tab[wp_mirror.rd_chan]};
   end
   assign pool.rdata = rd_p2;
   assign pool.rtag = tag_p2;

@@ -1,0 +1,1 @@
+dv/unit/dma/tb_mdh_dma.sv
