@@ -54,29 +54,201 @@ Python 3, standard library and zlib only.
 - Events: the expected multiset per channel and type (order is checked per
   channel only, since arbitration between channels is not specified).
 
-Bus-functional models (``dv/bfm``)
-----------------------------------
+The receiver is one bit-level decoder of the line (ones run, seven-bit
+hold-back, the frame rules of ``architecture.rst``); it decodes the receive
+stimulus for the expected rings and the captured transmit lines for the check.
+A run-based copy of it, used where no command or pool model is involved, is
+held equal to it by the self-tests.
 
-Module based, with tasks; each has one driving process.
+=================  ==============================================================
+File               Content
+=================  ==============================================================
+``hdlc.py``        FCS, zero insertion, line writer, receivers
+``tdm.py``         map timelines with changes, mapper, demapper, hex files
+``cases.py``       case file to scenario: channels, maps, frames, commands
+``expect.py``      receive line, expected rings and transmit frames, events
+``hostprog.py``    host memory layout, ``prog.txt``, plusargs, event-queue model
+``mdh_model.py``   ``gen``: writes ``stim/`` and ``expect/``
+``mdh_check.py``   ``check``: decodes ``out/txline_hwy<h>.hex``, compares
+``selftest.py``    self-tests, including every case file through an ideal device
+=================  ==============================================================
 
-- ``mdh_framer_bfm`` (one per highway): own bit clock (nominal rate, per-highway
-  ppm offset and start phase), frame pulse one bit wide at bit 0 of slot 0,
-  receive data from the stimulus file, transmit data captured to a file;
-  commands for a missing, early or late frame pulse; loopback mode (transmit
-  fed back to receive).
-- ``mdh_wb_host_bfm``: Wishbone B4 pipelined master for registers, with tasks
-  for the programming sequences of ``registers.rst`` (configure channel, write
-  map, swap, give and refill descriptors, kick, read and acknowledge events,
-  commands); checks ERR where the register map requires it.
-- ``mdh_wb_mem_bfm``: host memory as a pipelined slave: STALL with a set
-  probability (0.5 for the targets), acknowledge latency uniform in a set range
-  (1 to 3 cycles for the targets), several requests outstanding, ERR at chosen addresses or beat numbers, and a
-  protocol checker of the master (STB only within CYC; a stalled request held;
-  one ACK or ERR per accepted request, in order; nothing without an outstanding
-  request).
-- Monitors: master busy cycles over all cycles; per frame the time from the
-  closing flag on the line (from the stimulus) to the acknowledge of its status
-  write; overrun, underrun and lost frame counts; map changes per highway.
+``dv/run.py`` runs them: ``selftest``; ``list --config <cfg>``; ``gen <case>
+--config <cfg> --out build/<cfg>/<case>``; ``check <case> --config <cfg> --dir
+build/<cfg>/<case>``. The flow's ``hwy<h>.bin`` and ``host.hex`` are the
+``stim/hwy<h>.hex`` and ``stim/prog.txt`` of the section on files below.
+
+Conventions of the model where the plan leaves a choice:
+
+- Frame pulses count from 0: stimulus frame n, captured frame n and ``F h n``
+  are the same frame. The first ``lead`` frames are idle while the program sets
+  up; receive channels start in the setup.
+- A map change from frame n: ``F h n-1``, ``T`` 20 us (line-card) or 50 us
+  (minimal), so past that frame's first receive word and the last shadow copy,
+  then the differing shadow entries and ``MAP_SWAP``.
+- Every transmit start is followed by a kick (a start pushes no service
+  request unless the channel is parked). Transmit channels with
+  ``start_frame`` start at that frame, the others in the setup.
+- Rings hold one descriptor per expected frame; entries not given are zero
+  words, and a dumped entry with status 0 is such an entry and is ignored.
+  After a reset the program writes the ring again before the start.
+- One pool word always stays free (pointers are modulo the region): a region
+  of W words holds W-1, and a frame stores a data word only if one word then
+  stays free for its status.
+- ``expect/rx_ch<c>.txt`` lines may end ``prefix <n>``: the frame was cut by an
+  abort command or a loss of alignment known to one frame; ``LENGTH`` is from n
+  to the given value, the data a prefix, the other bits exact.
+- ``tx_ch<c>.txt``: ``ABORT`` is a frame aborted on the line; ``ERROR`` lines
+  from the decoder fail the check. ``expect/check.json`` carries what the check
+  needs (transmit map with its changes, FCS and ``MIN_FLAGS``, targets).
+- Events compare per (type, dir, channel), in order except CMD_DONE (a stop
+  that waits may complete after the next command); LOA, CLK_LOSS and TXF_UFL
+  per highway without DIR, OVERFLOW by type. Expected besides frames: LOA
+  (INFO 0) per highway at the first alignment, MAP_SWAPPED per highway and
+  direction swapped, CMD_DONE for every command including kick, and a
+  transmit RING_EMPTY each time a transmit ring runs dry while serviced.
+- ``+err_addr`` answers ERR to every access to that word; ``+fp_fault<h>`` may
+  repeat, and early or late moves the pulse only, not the data.
+- The check fails on a non-zero ``tb_errors`` in ``figures.txt``. It computes
+  ``lat_max_us`` and ``lat_frames`` itself from ``check.json``'s ``rx_close``
+  (frame and line bit of each closing flag, in status-write order),
+  ``out/fp_hwy<h>.txt`` and ``out/status_wr.txt``, into ``out/latency.txt``.
+
+Case files (``dv/tests/cases/<case>.json``; the self-tests run each one):
+
+====================  ============================================================
+Key                   Meaning
+====================  ============================================================
+``name``, ``what``    file name; one line on what the case shows
+``configs``           configurations it runs in; a ``linecard`` or ``minimal``
+                      object overrides any key for that configuration
+``seed``              every random choice
+``frames``            ``lead`` (idle, setup), ``traffic``, ``tail``, in frames
+``host``              ``stall``, ``ack_min``, ``ack_max``
+``drain_us``          drain after ``E`` (default 2,000)
+``framer``            ``ppm``, ``phase_ns`` (value, per highway or ``random``),
+                      ``loopback``, ``faults`` [{hwy, frame, kind}],
+                      ``clk_stops`` [{hwy, frame, us}]
+``map``               ``style``: channels only, ``random``, ``even``,
+                      ``twoslot``, ``mixed464`` (the sizing rule's map)
+``channels``          [{chan, hwy, slots, mask, tx_slots, rx, tx}]; ``rx`` or
+                      ``tx`` null: direction unused
+``defaults``          ``rx``/``tx`` settings for every channel
+rx settings           ``fcs`` 16/32, ``max_len``, ``frame_ev``, ``units``,
+                      ``thresh``, ``buf`` (SIZE), ``idle`` flags/ones, ``unused``
+                      ones/random, ``desc_limit``, ``frames`` or ``gen``
+tx settings           ``fcs``, ``frame_ev``, ``idle``, ``min_flags``, ``units``,
+                      ``thresh``, ``start_frame``, ``frames`` or ``gen``
+receive frame         ``len``, ``payload``, ``flags`` before it, ``share_zero``,
+                      ``idle_ones``, ``start_frame``, ``gap_frames``,
+                      ``abort_after``, ``extra_bits``, ``bad_fcs``, ``raw_bits``
+``gen``               ``count``, ``fill``, ``len`` [a, b], ``payload`` (random,
+                      heavy, 7e, ff, zeros, count, nostuff, or weights),
+                      ``flags``, ``share_zero``, ``idle_ones``, ``errors``
+                      {abort, bad_fcs, non_octet}; a list of phases with
+                      ``window``, ``share``, ``span``, ``otherwise``
+``traffic``           ``rx``/``tx`` gen for channels without their own
+``random_settings``   random FCS, MAX_LEN, SIZE, idle, MIN_FLAGS per channel
+``map_changes``       [{frame, hwy, dir, set: [{chan, slots}]}] or {count, kind
+                      swap/move/width/mixed, dir, first, last}
+``cmds``              [{chan, dir, op, at_frame, during or gap_after, frames}]
+``cmds_all``          the same for every channel
+``refills``           [{chan, at_frame or gap_after}]: withheld descriptors, kick
+``bus_errors``        [{dir, chan, kind data/desc, frame}]
+``rx_substitute``     [{hwy, frames [nominal, other], count}]: frames the engine
+                      sees as 0xFF while not aligned
+``prog``              [{frame, hwy, lines}]: more program lines; ``?`` and
+                      ``prod`` take values from the event-queue model
+``events``            ``strict`` or ``off``; ``events_extra``, ``events_ignore``
+``eq_size``           event queue size (default: room for every event)
+``swap_all``          initial swap of highways without channels too (default)
+``map_busy_probe``    a refused (``WE``) shadow write after the first swap
+``targets``           figures to check: {key: "<40", ...}
+====================  ============================================================
+
+Bus-functional model  s (``dv/bfm``)
+--------------------  --------------
+
+Module based, with t  asks; each has one driving process.
+
+- ``mdh_framer_bfm``   (one per highway): own bit clock (nominal rate, per-highway
+  ppm offset and sta  rt phase), frame pulse one bit wide at bit 0 of slot 0,
+  receive data from   the stimulus file, transmit data captured to a file;
+  commands for a mis  sing, early or late frame pulse; loopback mode (transmit
+  fed back to receiv  e).
+- ``mdh_wb_host_bfm`  `: Wishbone B4 pipelined master for registers, with tasks
+  for the programmin  g sequences of ``registers.rst`` (configure channel, write
+  map, swap, give an  d refill descriptors, kick, read and acknowledge events,
+  commands); checks   ERR where the register map requires it.
+- ``mdh_wb_mem_bfm``  : host memory as a pipelined slave: STALL with a set
+  probability (0.5 f  or the targets), acknowledge latency uniform in a set range
+  (1 to 3 cycles for   the targets), several requests outstanding, ERR at chosen addresses or beat numbers, and a
+  protocol checker o  f the master (STB only within CYC; a stalled request held;
+  one ACK or ERR per   accepted request, in order; nothing without an outstanding
+  request).           
+- Monitors: master b  usy cycles over all cycles; per frame the time from the
+  closing flag on th  e line (from the stimulus) to the acknowledge of its status
+  write; overrun, un  derrun and lost frame counts; map changes per highway.
+
+Models as built
+~~~~~~~~~~~~~~~
+
+Each model is one module whose single driving process owns its outputs; tasks
+only queue work for it (Verilator 5.052 loses back-to-back beats when two
+processes drive one signal in the same time step). ``mdh_dv_pkg`` holds the
+text parsers and a per-model xorshift generator, so a model's random stream
+does not depend on process order.
+
+``mdh_framer_bfm`` (parameter ``NumSlots``)
+   - Bit period 125 us / (8 * ``NumSlots``) / (1 + ppm * 1e-6): 8.192 MHz at
+     128 slots, 2.048 MHz at 32. Edges are scheduled on absolute times, so
+     rounding to the 1 ps precision never adds up to a frequency error.
+   - ``start(ppm, phase, loopback, txfile, fpfile)``. The falling edge at
+     ``phase`` ns raises frame 0's pulse and puts its first bit on rxd.
+   - rxd and fp change on falling edges, and the block samples them on the
+     next rising edge. txd is sampled on falling edges, so captured bit k is
+     the bit launched at the rising edge that sampled receive bit k. Transmit
+     and receive frames are therefore aligned.
+   - ``frame_cnt_o`` is n + 1 once the rising edge at bit 0 of frame n has
+     passed.
+   - Pulse faults at frame n: missing (no pulse), early (the pulse moves to
+     the last bit of frame n - 1), late (it moves to bit 1 of frame n). The
+     data keep their places.
+   - Clock stop before frame n: after the last bit of frame n - 1 the clock
+     stays high for the given time, then frame n follows. No bit is lost or
+     added.
+   - Loopback: rxd repeats the transmit bit at the same position one frame
+     earlier (a slot-aligned 125 us loop, all ones in frame 0). A channel
+     therefore receives on the slots it transmits on.
+``mdh_wb_host_bfm``
+   - ``post`` queues a request and returns its id at once; ``write``,
+     ``write_expect_err``, ``read`` and ``read_expect_err`` wait for their
+     answer. Queued requests go out back to back, SEL = 4'hF.
+   - It checks the slave: ACK or ERR as expected, never both at once, never
+     without an accepted request, an answer within 1,000 cycles of acceptance,
+     and STALL for fewer than 200,000 cycles.
+``mdh_wb_mem_bfm``
+   - Sparse 32-bit words with byte lanes by SEL; a word never written reads 0.
+   - STALL is drawn every cycle with probability ``stall``, independently of
+     the master. The ratio of stalled to offered cycles (CYC and STB high) is
+     therefore ``stall``.
+   - A beat accepted at one edge is answered at the L-th edge after it, with L
+     uniform in [``ack_min``, ``ack_max``]. An answer is pushed later only to
+     keep the order.
+   - Every access to an ``err_addr`` word gets ERR and leaves the word
+     unchanged. Beat-number errors are not implemented (the plusargs have no
+     way to name a beat).
+   - Checks of the master: STB only with CYC; a stalled request keeps STB, WE,
+     ADR, SEL and, on writes, DAT; CYC held while answers are due; a new
+     request's WE equal to that of the answers still due (an answer is due
+     until its ACK cycle); ADR[1:0] = 0.
+   - ``mon_*`` outputs repeat each answer in the cycle it is on the bus.
+     Counters: ``cycles``, ``busy_cycles`` (CYC high), ``offered``,
+     ``stalled``, ``accepted``, ``responses``.
+   - ``dump_rx_ring`` and ``dump_events`` write the ring and event files.
+
+The host model has no programming-sequence tasks. Those sequences are lines of
+``stim/prog.txt``, which the model writes.
 
 Files between the model and the harness
 ---------------------------------------
@@ -138,6 +310,146 @@ directory ``build/<config>/<case>/``.
 Comparison prints ``PASS <case>`` or ``FAIL <case>: channel <c> frame <n>
 byte <k>: expected <x> got <y>`` (or the count mismatch), and the runner ends
 with ``N passed, N failed``.
+
+Harness (``tb_mdh_top``)
+------------------------
+
+Build and run from the repository root. The configuration's file list selects
+``mdh_cfg_pkg`` (``NumHighways``, ``NumSlots``, ``NumChannels``), so the
+harness has no define of its own::
+
+   mkdir -p build/<cfg>
+   verilator --binary --timing -j 8 -Wno-fatal --timescale 1ns/1ps \
+     --top-module tb_mdh_top -f rtl/mdh_<cfg>.f -f rtl/mdh_sva.f -f dv/tb/tb.f \
+     --Mdir build/<cfg>/obj_tb -o simv
+   build/<cfg>/obj_tb/simv +dir=build/<cfg>/<case>
+   slang --top tb_mdh_top --timescale 1ns/1ps -f rtl/mdh_<cfg>.f -f dv/tb/tb.f
+
+- Verilator creates only the last directory of ``--Mdir``, hence the
+  ``mkdir``.
+- ``--timescale`` gives RTL files that have no ``timescale`` the harness's
+  1 ns / 1 ps. Both tools refuse the mix without it.
+- Assertions stay on (the Verilator 5.052 default): add neither
+  ``--no-assert`` nor the assertion-off define.
+- ``tb_mdh_top`` is the only top, so the bind statements of the checker list
+  must stand at file scope.
+- Random initial state (reset tests): build with ``--x-initial unique`` and
+  run with ``+verilator+rand+reset+2 +verilator+seed+<n>``.
+
+Sequence: 80 MHz clock; ``rst_ni`` low for 2 us; settings; ``prog.txt``;
+drain; dump; ``$finish``. After the dump the simulator exits non-zero on any
+harness or model error, for example ERR where ACK was expected or a read
+mismatch. Each ``ERROR`` line names its program line.
+
+Settings. The harness reads ``stim/plusargs.txt`` in ``+dir`` itself. A
+plusarg given again on the command line replaces a single-valued setting and
+adds to a repeatable one (the command line shows only the first of each).
+Defaults: ``stall`` 0, ``ack_min`` = ``ack_max`` = 1, ppm and phase 0,
+``drain_us`` 500, ``seed`` 1, ``eq_size`` 4; no event queue and no ring unless
+given. Two plusargs are added to the documented set:
+
+==========================  ================================================================
+Plusarg                     Meaning
+==========================  ================================================================
+``+clk_stop<h>=<f>:<us>``   stop highway h's clock for ``us`` microseconds before frame f
+                            (repeatable)
+``+timeout_us=<n>``         global timeout. Default: longest receive stimulus + ``drain_us``
+                            + 10 ms
+==========================  ================================================================
+
+Program lines:
+
+- A run of consecutive ``W`` and ``WE`` lines goes out back to back, with
+  several requests in flight. Any other line first waits for their answers;
+  ``M`` writes memory at once.
+- ``F h n`` returns at the rising edge at which the block samples bit 0 of
+  frame n. Frames count from 0, the first frame of ``stim/hwy<h>.hex``, and
+  count whether or not a pulse was sent.
+- ``Q n`` counts event writes acknowledged since the start of the run.
+- A ``W`` to ``EQ_BASE`` or ``EQ_SIZE`` moves the harness's view of the event
+  queue, as it moves the block's.
+
+Outputs beyond the documented ones, both in ``out/``:
+
+=====================  ==================================================================
+File                   Lines
+=====================  ==================================================================
+``fp_hwy<h>.txt``      ``<frame> <time ns>``: the rising edge at bit 0 of slot 0 of each
+                       frame; the header comment gives the bit period in ns
+``status_wr.txt``      ``<time ns> <r|t> <chan> <index> <word hex>``: each acknowledged
+                       write to word 1 of a ring entry with ``OWN`` = 0 (receive status;
+                       transmit write-back, of which only byte 3 is meaningful), timed at
+                       the edge that samples its ACK
+=====================  ==================================================================
+
+Details of the documented files:
+
+- ``rx_ch<c>.txt`` is written for each channel with ``+ring<c>r``. Status is 8
+  hex digits, data 2 lowercase hex digits per octet, and a descriptor with
+  ``LENGTH`` = 0 has no data field. The walk also stops at a word 1 that
+  neither ``M`` nor the block ever wrote. A descriptor that the host left at
+  ``OWN`` = 0 reads as returned, so the model preloads every entry.
+- ``events.txt`` gives type, dir and chan in decimal and info in 4 hex digits.
+  It covers the last 2^``EQ_SIZE`` entries that the block wrote, counted on
+  the bus. Entry k is listed if its ``PHASE`` is NOT bit ``EQ_SIZE`` of k.
+  Otherwise its write got ERR, and ``# entry k not written`` stands in its
+  place.
+
+Figures (``out/figures.txt``):
+
+=====================  ==================================================================
+Key                    Definition
+=====================  ==================================================================
+``cycles``             core cycles from the first with ``wbm_cyc_o`` high to the ``E``
+                       line (the drain is not counted)
+``busy_cycles``        of those, cycles with ``wbm_cyc_o`` high; ``busy_pct`` =
+                       100 * ``busy_cycles`` / ``cycles``
+``stall_ratio``        stalled / offered master cycles over the whole run
+``overrun``            receive status writes with ``OVERRUN`` seen on the bus, every
+                       pass of the rings
+``underrun``           UNDERRUN events acknowledged
+``lost``               LOST events acknowledged
+``map_changes``        MAP_SWAPPED events acknowledged (also ``map_changes_hwy<h>``)
+``tx_ufl``             TXF_UFL events acknowledged
+``lat_max_us``         not written by the harness; the checker computes it (below)
+``lat_frames``         the same
+=====================  ==================================================================
+
+Extra keys: ``offered_beats``, ``stalled_beats``, ``status_writes``,
+``events_written``, ``cycles_total`` (since reset), ``bus_errors`` (ERR
+answers), ``tb_errors``.
+
+Latency. The model knows each receive frame's closing flag: frame f of highway
+h and the line bit p (0 .. 8 * ``NumSlots`` - 1) of the flag's last bit. The
+checker computes t_flag = t_fp[f] + p * bit period, both taken from
+``fp_hwy<h>.txt``. It pairs the n-th receive frame of channel c with the n-th
+``r c`` line of ``status_wr.txt``: latency = ack time - t_flag. ``lat_max_us``
+is the largest latency and ``lat_frames`` the number of pairs.
+
+Self-test of the models (``make test``; no RTL needed)::
+
+   mkdir -p build/selftest
+   verilator --binary --timing -j 8 -Wno-fatal --top-module tb_bfm_selftest \
+     -f dv/tb/tb_bfm_selftest.f --Mdir build/selftest/obj -o simv
+   build/selftest/obj/simv +dir=build/selftest
+
+It prints ``PASS tb_bfm_selftest``, or exits non-zero, and checks:
+
+- the framer at 128 slots, +100 ppm, with a 20 us clock stop, and at 32 slots,
+  -250 ppm, in loopback. Every bit period matches within 2 ps, the mean within
+  0.01 ppm, and every frame-pulse spacing within 2 ps;
+- missing, early and late pulses at exactly their bits;
+- receive bits as the stimulus file gives them, looped bits one frame late,
+  and the captured line equal to the launched bits;
+- the memory with the host model as master, over 40,000 beats at stall 0.5
+  and latency 1..3. The stall ratio is within 0.5 +/- 0.02, each read returns
+  its own word (order), latencies lie in range with both bounds drawn, every
+  request gets one answer, and ERR words change nothing;
+- five planted master violations, each flagged by the memory's checker.
+
+What has run: the self-test, and the harness in both configurations against a
+stub of ``mdh_top`` (idle; and with the transmit line echoing the receive line
+and a scripted master). Nothing has run against the RTL yet.
 
 Tests
 -----

@@ -1,0 +1,674 @@
+# Expected results from a scenario: receive line streams (the far-end
+# transmitter), receive rings by decoding the line bit by bit, transmit frame
+# sequences, and the expected event multiset.
+import bisect
+
+import hdlc
+from cases import CaseError, tx_bits
+from tdm import demap, map_lines
+
+EV_FRAME_DONE, EV_RING_EMPTY, EV_UNDERRUN, EV_LOST, EV_BUS_ERR, EV_CMD_DONE, \
+    EV_MAP_SWAPPED, EV_LOA, EV_CLK_LOSS, EV_TXF_UFL, EV_OVERFLOW = range(1, 12)
+OPS = {'start': 1, 'stop': 2, 'abort': 3, 'reset': 4, 'kick': 5}
+DIRS = {'rx': 0, 'tx': 1}
+
+
+def frame_at(cap, index):
+    """Line frame holding channel bit index."""
+    return max(0, bisect.bisect_right(cap, index) - 1)
+
+
+def frame_time(cap, index):
+    """Fractional line frame of a channel bit index."""
+    f = frame_at(cap, index)
+    if f + 1 < len(cap) and cap[f + 1] > cap[f]:
+        return f + (index - cap[f]) / (cap[f + 1] - cap[f])
+    return float(f)
+
+
+def margin_bits(cap, f, frames=2):
+    f = min(max(f, 0), len(cap) - 1 - frames)
+    return cap[f + frames] - cap[f]
+
+
+# --- receive line ------------------------------------------------------------------
+
+def build_rx_stream(sc, o):
+    """One channel's receive line stream and what each frame should decode to."""
+    rx = o['rx']
+    fcs = rx['fcs']
+    cap = sc.rx_cap[o['chan']]
+    w = hdlc.LineWriter()
+    flags_idle = rx['idle'] == 'flags'
+    tf = 0
+
+    def fill_to(target, tf):
+        if len(w) >= target:
+            return tf
+        if flags_idle:
+            w.flags(-(-(target - len(w)) // 8))
+            return 1
+        w.ones(target - len(w))
+        return 0
+
+    tf = fill_to(cap[sc.lead], tf)
+    intents = []
+    for nf in rx['frames']:
+        if nf['start_frame'] is not None:
+            tf = fill_to(cap[nf['start_frame']], tf)
+        elif nf['gap_frames'] and intents:
+            f_end = frame_at(cap, intents[-1]['end'])
+            tf = fill_to(cap[min(f_end + 1 + nf['gap_frames'], sc.nframes)], tf)
+        if nf['idle_ones']:
+            w.ones(nf['idle_ones'])
+            tf = 0
+        n = nf['flags'] - 1          # the flag just sent, or this one, is the first
+        if tf == 0:
+            w.flags(1)
+        if n > 0:
+            if nf['share_zero']:
+                w.bits.extend((1, 1, 1, 1, 1, 1, 0) * n)
+            else:
+                w.flags(n)
+        w.run = 0
+        start = len(w)
+        w.frame_body(nf['payload'], fcs, nf['extra_bits'], nf['bad_fcs'], nf['abort_after'],
+                     nf['raw_bits'])
+        if nf['abort_after'] is not None:
+            w.ones(8)
+            tf = 0
+        else:
+            w.flags(1)
+            tf = 1
+        intents.append({'start': start, 'end': len(w) - 1, 'want': intent_of(nf, fcs)})
+    last = cap[sc.nframes]
+    if intents and intents[-1]['end'] >= cap[sc.nframes - 1]:
+        raise CaseError('channel %d: receive frames overrun the stimulus' % o['chan'])
+    fill_to(last, tf)
+    del w.bits[last:]
+    return w.bits, intents
+
+
+def intent_of(nf, fcs):
+    """(kind, octets, tail bits) the frame should decode to, or None if silent."""
+    if nf['raw_bits'] is not None:
+        bits = list(nf['raw_bits'])
+    elif nf['abort_after'] is not None:
+        data = nf['payload'][:nf['abort_after']]
+        return ('abort', bytes(data), 0) if data else None
+    elif nf['extra_bits']:
+        bits = hdlc.bytes_to_bits(nf['payload']) + list(nf['extra_bits'])
+        v = hdlc.crc_bits(bits, fcs) ^ hdlc.MASK[fcs]
+        if nf['bad_fcs']:
+            v ^= 1
+        bits += [(v >> i) & 1 for i in range(fcs)]
+    else:
+        fcs_b = bytearray(hdlc.fcs_octets(nf['payload'], fcs))
+        if nf['bad_fcs']:
+            fcs_b[0] ^= 1
+        return ('close', bytes(nf['payload']) + bytes(fcs_b), 0)
+    if not bits:
+        return None
+    n = len(bits) // 8
+    return ('close', hdlc.bits_to_bytes(bits[:8 * n]), len(bits) % 8)
+
+
+def rx_line(sc):
+    """Receive stimulus per highway, with the streams and intents used."""
+    streams = {}
+    intents = {}
+    for c, o in sc.chans.items():
+        if o['rx'] is None or c not in sc.rx_cap:
+            continue
+        streams[c], intents[c] = build_rx_stream(sc, o)
+    rng = sc.rng
+    random_unused = any(o['rx'] and o['rx']['unused'] == 'random' for o in sc.chans.values())
+    fill = (lambda h, f, s: rng.getrandbits(8)) if random_unused else None
+    lines = map_lines(sc.rx_map, streams, sc.nframes, fill)
+    return lines, streams, intents
+
+
+# --- commands -----------------------------------------------------------------------
+
+def resolve_rx_cmds(sc, intents):
+    """Per channel: sorted (line frame, op, cmd) for receive commands."""
+    out = {}
+    for cmd in sc.cmds:
+        if cmd.get('dir', 'rx') != 'rx':
+            continue
+        c = cmd['chan']
+        cap = sc.rx_cap[c]
+        its = intents.get(c, [])
+        if 'at_frame' in cmd:
+            f = cmd['at_frame']
+        elif 'during' in cmd:
+            it = its[cmd['during']]
+            f = frame_at(cap, (it['start'] + it['end']) // 2)
+            m = margin_bits(cap, f)
+            if it['start'] + m > cap[f] or cap[f + 1] + m > it['end']:
+                raise CaseError('rx %s on channel %d: frame %d too short for the margin'
+                                % (cmd['op'], c, cmd['during']))
+        elif 'gap_after' in cmd:
+            k = cmd['gap_after']
+            a = its[k]['end']
+            b = its[k + 1]['start'] if k + 1 < len(its) else cap[sc.nframes - 1]
+            f = frame_at(cap, (a + b) // 2)
+            m = margin_bits(cap, f)
+            if a + m > cap[f] or cap[f + 1] + m > b:
+                raise CaseError('rx %s on channel %d: gap after frame %d too short'
+                                % (cmd['op'], c, k))
+        else:
+            raise CaseError('command needs at_frame, during or gap_after')
+        cmd['frame'] = f
+        out.setdefault(c, []).append((f, cmd['op'], cmd))
+    for rf in sc.refills:
+        its = intents.get(rf['chan'], [])
+        if 'gap_after' in rf:
+            k = rf['gap_after']
+            cap = sc.rx_cap[rf['chan']]
+            a = its[k]['end']
+            b = its[k + 1]['start'] if k + 1 < len(its) else cap[sc.nframes - 1]
+            f = frame_at(cap, (a + b) // 2)
+            m = margin_bits(cap, f)
+            if a + m > cap[f] or cap[f + 1] + m > b:
+                raise CaseError('refill on channel %d: gap after frame %d too short'
+                                % (rf['chan'], k))
+            rf['frame'] = f
+        elif 'at_frame' in rf:
+            rf['frame'] = rf['at_frame']
+    for v in out.values():
+        v.sort(key=lambda x: x[0])
+    return out
+
+
+def decode_rx(sc, lines, rx_cmds, shift=0.0, subst_alt=False):
+    """Decode the receive line as the engine sees it: frames per channel,
+    each tagged with its epoch (resets start a new ring)."""
+    seen = {h: bytearray(buf) for h, buf in lines.items()}
+    for sub in sc.rx_substitute:
+        first = sub['frames'][1] if subst_alt and len(sub['frames']) > 1 else sub['frames'][0]
+        buf = seen[sub['hwy']]
+        a = first * sc.S
+        b = (first + sub.get('count', 1)) * sc.S
+        buf[a:b] = b'\xff' * (b - a)
+    chans = set(c for c, o in sc.chans.items() if o['rx'] is not None)
+    streams = demap(sc.rx_map, seen, chans)
+    result = {}
+    for c in chans:
+        bits = streams.get(c, b'')
+        cap = sc.rx_cap.get(c)
+        pooled = sc.chans[c]['rx']['desc_limit'] is not None
+        if not rx_cmds.get(c) and not pooled:
+            result[c] = [(0, fr) for fr in hdlc.decode_fast(bits)]
+            continue
+        rxr = hdlc.Receiver(hdlc.HUNT, record_pos=pooled)
+        frames = []
+        epoch = 0
+        at = 0
+        for f, op, _ in rx_cmds.get(c, []):
+            idx = cap[f] + int(shift * (cap[min(f + 1, sc.nframes)] - cap[f]))
+            idx = max(at, min(idx, len(bits)))
+            rxr.run(bits, at, idx)
+            rxr.command(op, idx)
+            frames.extend((epoch, fr) for fr in rxr.frames)
+            rxr.frames = []
+            if op == 'reset':
+                epoch += 1
+            at = idx
+        rxr.run(bits, at, len(bits))
+        frames.extend((epoch, fr) for fr in rxr.frames)
+        result[c] = frames
+    return result, streams
+
+
+# --- receive DMA: pool, descriptors, truncation ---------------------------------------
+
+def pool_model(frames, o, sc, refill_idx):
+    """Receive pool of one channel while its ring may be empty: returns
+    per frame (stored octets, overrun) or None for LOST, and the number of
+    ring-empty parks. The DMA is taken to drain at once while it holds a
+    descriptor for the frame."""
+    rx = o['rx']
+    words = 4 * rx['units']
+    usable = words - 1          # word pointers modulo the region: one word stays free
+    thresh = rx['thresh'] or min(16, rx['units'])
+    given = rx['desc_limit']
+    refills = sorted(refill_idx)
+    ri = 0
+    fill = 0
+    ordinal = 0
+    parks = 0
+    in_episode = False
+    out = []
+    limit = rx['max_len'] or hdlc.MAX_COUNT
+    for fr in frames:
+        stored = 0
+        ovr = False
+        d = ordinal
+        n_store = min(len(fr.octets), limit)
+        events = [(fr.octet_pos[k], k) for k in range(0, n_store, 4)]
+        for pos, k in events:
+            while ri < len(refills) and refills[ri] <= pos:
+                given = None
+                fill = 0
+                in_episode = False
+                ri += 1
+            if ovr:
+                continue
+            if given is None or d < given:
+                stored = min(k + 4, n_store)
+                continue
+            if usable - fill >= 2:
+                fill += 1
+                stored = min(k + 4, n_store)
+                if fill >= thresh and not in_episode:
+                    parks += 1
+                    in_episode = True
+            else:
+                ovr = True
+        while ri < len(refills) and refills[ri] <= fr.end:
+            given = None
+            fill = 0
+            in_episode = False
+            ri += 1
+        if given is None or d < given:
+            out.append((stored, ovr))
+            ordinal += 1
+        elif usable - fill >= 1:
+            fill += 1
+            if not in_episode:
+                parks += 1
+                in_episode = True
+            out.append((stored, ovr))
+            ordinal += 1
+        else:
+            out.append(None)
+    return out, parks
+
+
+def rx_expect(sc, decoded, alt=None):
+    """Expected rings (per channel, per epoch) and receive events."""
+    rings = {}
+    events = []
+    for c, tagged in sorted(decoded.items()):
+        o = sc.chans[c]
+        rx = o['rx']
+        cap = sc.rx_cap.get(c, [0] * (sc.nframes + 1))
+        alt_tagged = alt.get(c) if alt else None
+        if alt_tagged is not None and len(alt_tagged) != len(tagged):
+            raise CaseError('channel %d: timing variants decode to different frame counts' % c)
+        pooled = rx['desc_limit'] is not None
+        refill_idx = [cap[r['frame']] for r in sc.refills if r['chan'] == c]
+        if pooled:
+            if any(e for e, _ in tagged):
+                raise CaseError('pool model and resets on one channel')
+            pool, parks = pool_model([fr for _, fr in tagged], o, sc, refill_idx)
+        else:
+            pool, parks = [(None, False)] * len(tagged), 0
+        err = [b for b in sc.bus_errors if b['dir'] == 'rx' and b['chan'] == c]
+        stop_at = None
+        if err:
+            b = err[0]
+            stop_at = b['frame'] if b['kind'] == 'data' else 0
+            if b['kind'] == 'desc' and b['frame'] != 0:
+                raise CaseError('descriptor errors only on the first descriptor')
+            events.append((EV_BUS_ERR, 0, c, 0 if b['kind'] == 'data' else 1, 0.0))
+        epochs = {}
+        ordinal = 0
+        for i, (epoch, fr) in enumerate(tagged):
+            p = pool[i]
+            t = frame_time(cap, fr.end)
+            if p is None:
+                events.append((EV_LOST, 0, c, 0, t))
+                continue
+            f = hdlc.frame_fields(fr, rx['fcs'], rx['max_len'])
+            stored, ovr = p
+            if stored is None:
+                stored = f['stored']
+            entry = {'octets': fr.octets[:stored], 'f': f, 'ovr': ovr, 't': t,
+                     'loose': None, 'end': fr.end}
+            if alt_tagged is not None:
+                fa = alt_tagged[i][1]
+                if fa.kind != fr.kind:
+                    raise CaseError('channel %d: timing variants differ in kind' % c)
+                if fa.octets != fr.octets or fa.tail_n != fr.tail_n:
+                    if fr.kind == 'close':
+                        raise CaseError('channel %d: a closed frame depends on timing' % c)
+                    fa_f = hdlc.frame_fields(fa, rx['fcs'], rx['max_len'])
+                    lo = min(f['stored'], fa_f['stored'])
+                    if fa_f['stored'] > f['stored']:
+                        entry['octets'] = fa.octets[:fa_f['stored']]
+                        entry['f'] = fa_f
+                    entry['loose'] = lo
+            if stop_at is not None and epoch == 0 and ordinal >= stop_at:
+                ordinal += 1
+                continue
+            ordinal += 1
+            epochs.setdefault(epoch, []).append(entry)
+        n_epochs = 1 + max([e for e, _ in tagged] + [0])
+        if rx['desc_limit'] is None and any(r['chan'] == c for r in sc.refills):
+            raise CaseError('refill on channel %d without desc_limit' % c)
+        for _ in range(parks):
+            events.append((EV_RING_EMPTY, 0, c, 0, 0.0))
+        # buffer size and truncation
+        lens = [hdlc.frame_fields(fr, rx['fcs'], rx['max_len'])['stored'] for _, fr in tagged]
+        buf = rx['buf'] if rx['buf'] is not None else max([4] + [(n + 3) & ~3 for n in lens])
+        buf = min(buf & ~3, 16380)
+        rx['buf_size'] = buf
+        rings[c] = []
+        for e in range(n_epochs):
+            ents = []
+            for idx, en in enumerate(epochs.get(e, [])):
+                f = en['f']
+                length = len(en['octets'])
+                lv = f['len_viol']
+                if length > buf:
+                    length = buf
+                    lv = True
+                word = hdlc.status_word(length, f['fcs_err'], f['abort'], f['non_octet'],
+                                        lv, en['ovr'])
+                loose = en['loose']
+                if loose is not None:
+                    loose = min(loose, length)
+                ents.append({'index': idx, 'status': word, 'data': en['octets'][:length],
+                             'loose': loose, 'end': en['end']})
+                if rx['frame_ev']:
+                    events.append((EV_FRAME_DONE, 0, c, idx | ((word >> 30) & 1) << 15,
+                                   en['t']))
+            rings[c].append(ents)
+    return rings, events
+
+
+# --- transmit ------------------------------------------------------------------------
+
+class TxTimeline:
+    """Frame-level model of one transmit channel: frames leave back to back
+    while started; commands split the sequence. Positions are channel bits."""
+
+    def __init__(self, sc, o):
+        self.sc = sc
+        self.o = o
+        self.tx = o['tx']
+        self.cap = sc.tx_cap[o['chan']]
+        self.mf = max(1, self.tx['min_flags'])
+        self.region_bytes = 16 * self.tx['units']
+        self.ring = list(self.tx['frames'])
+        self.epoch = 0
+        self.queue = list(range(len(self.ring)))
+        self.sched = []
+        self.running = False
+        self.out = []            # items: dict kind, payload, index, epoch, s, e, wb
+        self.dry = []            # epochs whose ring ran dry while serviced
+        self.free = 0
+
+    def nbits(self, payload):
+        return tx_bits(payload, self.tx['fcs'])
+
+    def start(self, t):
+        if self.running:
+            return
+        self.running = True
+        f = frame_at(self.cap, t)
+        delta = 8 * self.mf + (self.cap[min(f + 1, len(self.cap) - 1)] - self.cap[f]) // 4
+        s = max(t, self.free) + delta
+        self.sched = []
+        for i in self.queue:
+            p = self.ring[i]
+            e = s + self.nbits(p) + 8
+            self.sched.append((i, s, e))
+            s = e + 8 * (self.mf - 1)
+        self.queue = []
+
+    def _commit(self, t):
+        while self.sched and self.sched[0][2] <= t:
+            i, s, e = self.sched.pop(0)
+            self._sent(i, s, e)
+
+    def _sent(self, i, s, e):
+        self.out.append({'kind': 'frame', 'payload': self.ring[i], 'index': i,
+                         'epoch': self.epoch, 's': s, 'e': e, 'wb': True})
+        self.free = e
+
+    def in_flight(self, t):
+        if self.sched and self.sched[0][1] <= t < self.sched[0][2]:
+            return self.sched[0]
+        return None
+
+    def locate(self, k):
+        """Line frame in the middle of the k-th item sent (counting all sent)."""
+        n = len(self.out)
+        j = k - n
+        if not self.running or j < 0 or j >= len(self.sched):
+            raise CaseError('tx channel %d: item %d not scheduled' % (self.o['chan'], k))
+        i, s, e = self.sched[j]
+        f = frame_at(self.cap, (s + e) // 2)
+        m = margin_bits(self.cap, f)
+        if s + m > self.cap[f] or self.cap[f + 1] + m > e:
+            raise CaseError('tx channel %d: frame %d too short for the margin'
+                            % (self.o['chan'], k))
+        return f
+
+    def _check_margin(self, t, need_unread):
+        """A command must not land near a frame boundary; need_unread: the DMA
+        must still be reading the frame in flight."""
+        f = frame_at(self.cap, t)
+        m = margin_bits(self.cap, f)
+        for i, s, e in self.sched:
+            if abs(s - t) < m or abs(e - t) < m:
+                raise CaseError('tx channel %d: command near a frame boundary' % self.o['chan'])
+        cur = self.in_flight(t)
+        if cur and need_unread:
+            rest = (cur[2] - t) / 8.0 / 1.25
+            if rest < self.region_bytes + m / 8:
+                raise CaseError('tx channel %d: frame in flight too short behind the pool'
+                                % self.o['chan'])
+        return cur
+
+    def stop(self, t):
+        self._commit(t)
+        cur = self._check_margin(t, True)
+        if cur:
+            self.sched.pop(0)
+            self._sent(*cur)
+        self.queue = [i for i, _, _ in self.sched]
+        self.sched = []
+        self.running = False
+        if not self.queue and cur is None:
+            self.dry.append(self.epoch)
+        self.free = max(self.free, t)
+
+    def abort(self, t):
+        self._commit(t)
+        cur = self._check_margin(t, False)
+        if cur:
+            self.sched.pop(0)
+            self.out.append({'kind': 'abort', 'payload': self.ring[cur[0]], 'index': cur[0],
+                             'epoch': self.epoch, 's': cur[1], 'e': t, 'wb': True})
+        elif not self.sched and self.running:
+            self.dry.append(self.epoch)
+        self.queue = [i for i, _, _ in self.sched]
+        self.sched = []
+        self.running = False
+        self.free = max(self.free, t)
+
+    def reset(self, t, frames):
+        self._commit(t)
+        cur = self._check_margin(t, False)
+        if cur:
+            if self.tx['idle'] != 'ones':
+                raise CaseError('tx reset in a frame needs all-ones idle to show as an abort')
+            self.sched.pop(0)
+            unread = (cur[2] - t) / 8.0 / 1.25 - self.region_bytes
+            if not self.sched and unread < margin_bits(self.cap, frame_at(self.cap, t)) / 8:
+                raise CaseError('tx channel %d: last frame too short behind the pool at reset'
+                                % self.o['chan'])
+            self.out.append({'kind': 'abort', 'payload': self.ring[cur[0]], 'index': cur[0],
+                             'epoch': self.epoch, 's': cur[1], 'e': t, 'wb': False})
+        elif self.running and not self.sched and self.ring:
+            self.dry.append(self.epoch)
+        self.running = False
+        self.sched = []
+        self.epoch += 1
+        self.ring = list(frames)
+        self.queue = list(range(len(self.ring)))
+        self.free = max(self.free, t)
+
+    def finish(self, t_end):
+        for i, s, e in self.sched:
+            if e >= t_end:
+                raise CaseError('tx channel %d: frames do not fit before the end'
+                                % self.o['chan'])
+        self._commit(t_end)
+        if self.running and self.ring:
+            self.dry.append(self.epoch)
+
+
+def tx_expect(sc):
+    """Expected transmit items per channel, transmit events, command frames."""
+    timelines = {}
+    events = []
+    for c, o in sorted(sc.chans.items()):
+        if o['tx'] is None or c not in sc.tx_cap or not o['tx']['frames'] and not any(
+                cmd['chan'] == c and cmd.get('dir') == 'tx' for cmd in sc.cmds):
+            continue
+        tl = TxTimeline(sc, o)
+        sf = o['tx']['start_frame']
+        tl.setup_start = sf is None
+        tl.start(tl.cap[sf if sf is not None else min(sc.lead, 4)])
+        timelines[c] = tl
+    for cmd in sc.cmds:
+        if cmd.get('dir') != 'tx':
+            continue
+        c = cmd['chan']
+        tl = timelines.get(c)
+        if tl is None:
+            raise CaseError('tx command on channel %d without transmit' % c)
+        if tl.setup_start and cmd['op'] in ('stop', 'abort', 'reset'):
+            raise CaseError('tx %s on channel %d needs tx.start_frame' % (cmd['op'], c))
+        if 'at_frame' in cmd:
+            f = cmd['at_frame']
+        elif 'during' in cmd:
+            f = tl.locate(cmd['during'])
+        else:
+            raise CaseError('tx command needs at_frame or during')
+        cmd['frame'] = f
+        t = tl.cap[f]
+        op = cmd['op']
+        if op == 'start':
+            tl.start(t)
+        elif op == 'stop':
+            tl.stop(t)
+        elif op == 'abort':
+            tl.abort(t)
+        elif op == 'reset':
+            tl.reset(t, cmd.get('frames_bytes', []))
+        elif op != 'kick':
+            raise CaseError('unknown command %s' % op)
+    for c, tl in timelines.items():
+        tl.finish(tl.cap[sc.nframes - 2])
+        errs = [b for b in sc.bus_errors if b['dir'] == 'tx' and b['chan'] == c]
+        if errs:
+            b = errs[0]
+            if b['frame'] != 0:
+                raise CaseError('transmit bus errors only on the first frame')
+            tl.out = []
+            tl.dry = []
+            events.append((EV_BUS_ERR, 1, c, 0 if b['kind'] == 'data' else 1, 0.0))
+        for it in tl.out:
+            if it['wb'] and tl.tx['frame_ev']:
+                events.append((EV_FRAME_DONE, 1, c, it['index'],
+                               frame_time(tl.cap, it['e'])))
+        for _ in tl.dry:
+            events.append((EV_RING_EMPTY, 1, c, 0, 0.0))
+    return timelines, events
+
+
+def tx_items_lines(tl):
+    return ['ABORT' if it['kind'] == 'abort' else bytes(it['payload']).hex()
+            for it in tl.out]
+
+
+def synth_tx_stream(sc, tl, nbits):
+    """An ideal transmitter's line stream for the expected items (selftests,
+    loopback expectation)."""
+    tx = tl.tx
+    ones_idle = tx['idle'] == 'ones'
+    w = hdlc.LineWriter()
+
+    def idle_to(target):
+        if ones_idle:
+            if len(w) < target:
+                w.ones(target - len(w))
+        elif len(w) + 8 <= target:
+            w.flags((target - len(w)) // 8)
+
+    mf = tl.mf
+    prev_end_closed = False
+    for it in tl.out:
+        s = it['s']
+        if prev_end_closed and len(w) >= s - 8 * (mf - 1) - 8:
+            w.flags(mf - 1)
+        else:
+            idle_to(s - 8 * mf)
+            w.flags(mf)
+        if it['kind'] == 'abort':
+            k = max(0, min(len(it['payload']), int((it['e'] - len(w)) / 8.2)))
+            w.data_bytes(it['payload'][:k])
+            w.abort()
+            w.ones(8)
+            prev_end_closed = False
+        else:
+            w.frame_body(it['payload'], tx['fcs'])
+            w.flags(1)
+            prev_end_closed = True
+    idle_to(nbits)
+    if len(w) < nbits:
+        w.ones(nbits - len(w))
+    del w.bits[nbits:]
+    return w.bits
+
+
+def synth_tx_lines(sc, timelines, nframes=None):
+    nframes = nframes or sc.nframes
+    cap = sc.tx_map.capacity(nframes)
+    streams = {}
+    for c, tl in timelines.items():
+        streams[c] = synth_tx_stream(sc, tl, cap[c][nframes])
+    return map_lines(sc.tx_map, streams, nframes), streams
+
+
+# --- events -------------------------------------------------------------------------
+
+def line_position(sc, chan, index):
+    """(frame, line bit 0..8*S-1) of a receive channel's stream bit."""
+    cap = sc.rx_cap[chan]
+    f = frame_at(cap, index)
+    k = index - cap[f]
+    h = sc.rx_hwy[chan]
+    for s, e in enumerate(sc.rx_map.table(h, f)):
+        if e and e[0] == chan:
+            n = bin(e[1]).count('1')
+            if k < n:
+                return f, 8 * s + [i for i in range(8) if (e[1] >> i) & 1][k]
+            k -= n
+    return f, 8 * sc.S - 1
+
+
+def setup_events(sc, swaps, setup_cmds):
+    ev = []
+    for h in range(sc.H):
+        ev.append((EV_LOA, 0, h, 0, 1.0))
+    for h, d in swaps:
+        ev.append((EV_MAP_SWAPPED, d, h, 0, 1.0))
+    for op, d, c in setup_cmds:
+        ev.append((EV_CMD_DONE, d, c, op, 0.5))
+    return ev
+
+
+def event_key(ev):
+    t, d, c = ev[0], ev[1], ev[2]
+    if t in (EV_LOA, EV_CLK_LOSS, EV_TXF_UFL):
+        return (t, -1, c)
+    if t == EV_OVERFLOW:
+        return (t, -1, -1)
+    return (t, d, c)

@@ -1,0 +1,488 @@
+# Host program (stim/prog.txt) and plusargs: host memory layout, register
+# programming per registers.rst, timed map changes and commands, and the
+# event-queue model that fills in expected register reads.
+import math
+
+from cases import CaseError
+from expect import OPS, DIRS, EV_LOA, setup_events
+
+REG = {'ID': 0x000, 'VERSION': 0x004, 'CAPS': 0x008, 'CTRL': 0x00C, 'STATUS': 0x010,
+       'CMD': 0x014, 'MAP_SWAP': 0x018, 'MAP_BUSY': 0x01C, 'HWY_STATUS': 0x020,
+       'HWY_ERR': 0x024, 'MAP_WR_ERR': 0x028, 'EQ_BASE': 0x030, 'EQ_SIZE': 0x034,
+       'EQ_PROD': 0x038, 'EQ_CONS': 0x03C, 'EQ_LOST': 0x040, 'IRQ_STATUS': 0x044,
+       'IRQ_ENABLE': 0x048, 'COAL_COUNT': 0x04C, 'COAL_TIME': 0x050}
+EVQ_REGS = ('EQ_PROD', 'EQ_CONS', 'EQ_LOST', 'IRQ_STATUS', 'IRQ_ENABLE', 'COAL_COUNT',
+            'COAL_TIME')
+ID_VALUE = 0x4D444843
+RX_MAP, TX_MAP = 0x10000, 0x14000             # shadow windows
+CHAN_CFG = 0x40000
+RX_CFG, RX_POOL, RX_RING, RX_RING_SZ, TX_CFG, TX_POOL, TX_RING, TX_RING_SZ = range(0, 32, 4)
+OWN = 1 << 31
+MEM_BASE = 0x00010000
+MEM_LIMIT = 0x04000000
+
+
+def cmd_word(op, d, chan):
+    return OPS[op] | (DIRS[d] << 8) | (chan << 16)
+
+
+def map_entry(chan, mask):
+    return chan | (mask << 16) | (1 << 31)
+
+
+class HostMemory:
+    def __init__(self):
+        self.next = MEM_BASE
+
+    def alloc(self, nbytes, align=8):
+        self.next = (self.next + align - 1) & ~(align - 1)
+        a = self.next
+        self.next += max(nbytes, 4)
+        if self.next > MEM_LIMIT:
+            raise CaseError('host memory beyond 0x%x' % MEM_LIMIT)
+        return a
+
+
+def words_of(data):
+    """Little-endian words: octet n in lane n mod 4."""
+    out = []
+    for i in range(0, len(data), 4):
+        out.append(int.from_bytes(bytes(data[i:i + 4]).ljust(4, b'\0'), 'little'))
+    return out
+
+
+def ring_log2(n):
+    return max(1, math.ceil(math.log2(max(n, 2))))
+
+
+class Program:
+    def __init__(self):
+        self.lines = []
+
+    def w(self, addr, data):
+        self.lines.append('W %05x %08x' % (addr, data & 0xFFFFFFFF))
+
+    def r(self, addr, data, mask=0xFFFFFFFF):
+        self.lines.append('R %05x %08x %08x' % (addr, data & 0xFFFFFFFF, mask))
+
+    def m(self, addr, data):
+        self.lines.append('M %08x %08x' % (addr, data & 0xFFFFFFFF))
+
+    def m_block(self, addr, words):
+        for i, v in enumerate(words):
+            self.m(addr + 4 * i, v)
+
+
+def rx_ring_lines(prog, p, size, epoch, first=0, count=None):
+    """Receive ring entries [first, count) owned with their buffers; a full
+    rewrite (first = 0) also zeroes the entries not given."""
+    bufs = p['bufs'][epoch]
+    n = len(bufs) if count is None else min(count, len(bufs))
+    for i in range(first, 1 << p['log2']):
+        if i < n:
+            prog.m(p['ring'] + 8 * i, bufs[i])
+            prog.m(p['ring'] + 8 * i + 4, size | OWN)
+        elif first == 0:
+            prog.m(p['ring'] + 8 * i, 0)
+            prog.m(p['ring'] + 8 * i + 4, 0)
+
+
+def tx_ring_lines(prog, p, epoch):
+    """Transmit ring with every frame owned, then the frames themselves."""
+    bufs = p['bufs'][epoch]
+    for i in range(1 << p['log2']):
+        if i < len(bufs):
+            addr, payload = bufs[i]
+            prog.m(p['ring'] + 8 * i, addr)
+            prog.m(p['ring'] + 8 * i + 4, len(payload) | OWN)
+        else:
+            prog.m(p['ring'] + 8 * i, 0)
+            prog.m(p['ring'] + 8 * i + 4, 0)
+    for addr, payload in bufs:
+        prog.m_block(addr, words_of(payload))
+
+
+def plan_memory(sc, mem, rx_rings, tx_timelines):
+    """Rings and buffers per channel and ring epoch (a reset starts one)."""
+    rings = {}
+    rx_plan = {}
+    for c, o in sorted(sc.chans.items()):
+        rx = o['rx']
+        if rx is None or c not in sc.rx_cap:
+            continue
+        counts = [len(e) for e in rx_rings.get(c, [[]])]
+        errs = [b for b in sc.bus_errors if b['dir'] == 'rx' and b['chan'] == c]
+        if errs:
+            counts[0] = errs[0]['frame'] + 1     # the failing descriptor is given too
+        log2 = ring_log2(max(counts))
+        if log2 > 12:
+            raise CaseError('receive ring of channel %d too long' % c)
+        ring = mem.alloc(8 << log2, 8)
+        rings[(c, 'rx')] = (ring, log2)
+        rx_plan[c] = {'ring': ring, 'log2': log2, 'limit': rx['desc_limit'],
+                      'bufs': [[mem.alloc(rx['buf_size'], 4) for _ in range(n)]
+                               for n in counts]}
+    tx_plan = {}
+    for c, tl in sorted(tx_timelines.items()):
+        lists = [list(tl.tx['frames'])] + [cmd.get('frames_bytes', []) for cmd in sc.cmds
+                                           if cmd['chan'] == c and cmd.get('dir') == 'tx'
+                                           and cmd['op'] == 'reset']
+        log2 = ring_log2(max(len(r) for r in lists))
+        if log2 > 12:
+            raise CaseError('transmit ring of channel %d too long' % c)
+        ring = mem.alloc(8 << log2, 8)
+        rings[(c, 'tx')] = (ring, log2)
+        tx_plan[c] = {'ring': ring, 'log2': log2,
+                      'bufs': [[(mem.alloc(len(p), 4), p) for p in frames] for frames in lists]}
+    return rings, rx_plan, tx_plan
+
+
+def setup(sc, prog, eq_base, eq_size, rx_plan, tx_plan, tx_timelines, events):
+    S = sc.S
+    prog.lines.append('# identity, then the event queue before anything can post')
+    prog.r(REG['ID'], ID_VALUE)
+    prog.r(REG['CAPS'], sc.H | (S // 4) << 8 | sc.C << 16)
+    prog.w(REG['EQ_BASE'], eq_base)
+    prog.w(REG['EQ_SIZE'], eq_size)
+    prog.lines.append('# descriptor rings and transmit frames')
+    for c, p in sorted(rx_plan.items()):
+        rx_ring_lines(prog, p, sc.chans[c]['rx']['buf_size'], 0, 0, p['limit'])
+    for c, p in sorted(tx_plan.items()):
+        tx_ring_lines(prog, p, 0)
+    prog.lines.append('# channel configuration')
+    for c, o in sorted(sc.chans.items()):
+        base = CHAN_CFG + 32 * c
+        rx, tx = o['rx'], o['tx']
+        if c in rx_plan:
+            prog.w(base + RX_CFG, (rx['fcs'] == 32) | rx['frame_ev'] << 1 |
+                   (rx['max_len'] & 0x3FFF) << 16)
+            prog.w(base + RX_POOL, rx['base'] | rx['units'] << 10 | rx['thresh'] << 22)
+            prog.w(base + RX_RING, rx_plan[c]['ring'])
+            prog.w(base + RX_RING_SZ, rx_plan[c]['log2'])
+        if c in tx_plan:
+            prog.w(base + TX_CFG, (tx['fcs'] == 32) | tx['frame_ev'] << 1 |
+                   (tx['idle'] == 'ones') << 2 | (tx['min_flags'] & 0xF) << 4)
+            prog.w(base + TX_POOL, tx['base'] | tx['units'] << 10 | tx['thresh'] << 22)
+            prog.w(base + TX_RING, tx_plan[c]['ring'])
+            prog.w(base + TX_RING_SZ, tx_plan[c]['log2'])
+    prog.lines.append('# initial map into the shadow copies, then swap')
+    swaps = []
+    swap_word = 0
+    for d, tl, win in (('rx', sc.rx_map, RX_MAP), ('tx', sc.tx_map, TX_MAP)):
+        for h in range(sc.H):
+            used = False
+            for s, e in enumerate(tl.table(h, 0)):
+                if e:
+                    prog.w(win + 4 * (h * S + s), map_entry(*e))
+                    used = True
+            if used or sc.swap_all:
+                swaps.append((h, DIRS[d]))
+                swap_word |= 1 << (h + 16 * DIRS[d])
+    prog.w(REG['MAP_SWAP'], swap_word)
+    prog.w(REG['CTRL'], 1)
+    prog.lines.append('# reset and start the channels')
+    cmds = []
+    for c in sorted(rx_plan):
+        cmds += [('reset', 'rx', c), ('start', 'rx', c)]
+    for c in sorted(tx_plan):
+        cmds.append(('reset', 'tx', c))
+        if tx_timelines[c].setup_start:
+            cmds += [('start', 'tx', c), ('kick', 'tx', c)]
+    for op, d, c in cmds:
+        prog.w(REG['CMD'], cmd_word(op, d, c))
+    events.extend(setup_events(sc, swaps, [(OPS[op], DIRS[d], c) for op, d, c in cmds]))
+
+
+class Groups:
+    """Program lines waiting for one highway's frame pulse."""
+
+    def __init__(self):
+        self.groups = {}
+
+    def at(self, h, f):
+        g = self.groups.get((h, f))
+        if g is None:
+            g = {'h': h, 'f': f, 'settle': False, 'lines': [], 'order': len(self.groups)}
+            self.groups[(h, f)] = g
+        return g
+
+
+def map_changes(sc, groups, events):
+    """A change from frame f: wait for pulse f-1, settle past that frame's
+    first receive word and the last shadow copy, write the differing shadow
+    entries, request the swap."""
+    S = sc.S
+    by_hf = {}
+    for f, h, d in sc.changes:
+        by_hf.setdefault((h, f), set()).add(d)
+    probe_done = False
+    for (h, f), dirs in sorted(by_hf.items(), key=lambda x: (x[0][1], x[0][0])):
+        g = groups.at(h, f - 1)
+        g['settle'] = True
+        word = 0
+        probe = None
+        for d in ('rx', 'tx'):
+            if d not in dirs:
+                continue
+            tl, win = (sc.rx_map, RX_MAP) if d == 'rx' else (sc.tx_map, TX_MAP)
+            old, new = tl.table(h, f - 1), tl.table(h, f)
+            for s in range(S):
+                if old[s] != new[s]:
+                    val = map_entry(*new[s]) if new[s] else 0
+                    g['lines'].append('W %05x %08x' % (win + 4 * (h * S + s), val))
+                    probe = (win + 4 * (h * S + s), val)
+            word |= 1 << (h + 16 * DIRS[d])
+            events.append((7, DIRS[d], h, 0, f + 0.1))
+        g['lines'].append('W %05x %08x' % (REG['MAP_SWAP'], word))
+        if sc.map_busy_probe and not probe_done and probe:
+            # the same write again, refused while the swap is pending
+            g['lines'].append('WE %05x %08x' % probe)
+            probe_done = True
+
+
+def commands(sc, groups, rx_plan, tx_plan, tx_timelines, events):
+    def command(g, op, d, c, f):
+        g['lines'].append('W %05x %08x' % (REG['CMD'], cmd_word(op, d, c)))
+        events.append((6, DIRS[d], c, OPS[op], f + 0.1))
+
+    for c, tl in sorted(tx_timelines.items()):
+        sf = tl.tx['start_frame']
+        if sf is not None:
+            g = groups.at(sc.chans[c]['hwy'], sf)
+            command(g, 'start', 'tx', c, sf)
+            command(g, 'kick', 'tx', c, sf)
+    epochs = {}
+    pending = {}
+    for cmd in sc.cmds:
+        c, d, op, f = cmd['chan'], cmd.get('dir', 'rx'), cmd['op'], cmd['frame']
+        g = groups.at(sc.chans[c]['hwy'], f)
+        if op == 'start' and (c, d) in pending:
+            # after a reset software sets the ring up again, from index 0
+            sub = Program()
+            if d == 'rx':
+                rx_ring_lines(sub, rx_plan[c], sc.chans[c]['rx']['buf_size'], pending.pop((c, d)))
+            else:
+                tx_ring_lines(sub, tx_plan[c], pending.pop((c, d)))
+            g['lines'].extend(sub.lines)
+        command(g, op, d, c, f)
+        if d == 'tx' and op == 'start':
+            command(g, 'kick', d, c, f)
+        if op == 'reset':
+            epochs[(c, d)] = epochs.get((c, d), 0) + 1
+            pending[(c, d)] = epochs[(c, d)]
+    if pending:
+        raise CaseError('reset without a later start: %s' % sorted(pending))
+    for rf in sc.refills:
+        c = rf['chan']
+        p = rx_plan[c]
+        g = groups.at(sc.chans[c]['hwy'], rf['frame'])
+        sub = Program()
+        rx_ring_lines(sub, p, sc.chans[c]['rx']['buf_size'], 0, p['limit'])
+        g['lines'].extend(sub.lines)
+        command(g, 'kick', 'rx', c, rf['frame'])
+
+
+def build(sc, rx_rings, tx_timelines, events):
+    """Program text, plusargs and layout; appends the command, swap and
+    setup events the program causes to events."""
+    mem = HostMemory()
+    prog = Program()
+    nev = len(events) + 4 * len(sc.chans) + 4 * sc.H + 4 * len(sc.changes) + \
+        6 * len(sc.cmds) + 64
+    eq_size = sc.eq_size_force or max(4, min(15, math.ceil(math.log2(2 * nev))))
+    if (1 << eq_size) < nev and sc.events_mode != 'off':
+        raise CaseError('event queue cannot hold %d events' % nev)
+    eq_base = mem.alloc(4 << eq_size, 64)
+    rings, rx_plan, tx_plan = plan_memory(sc, mem, rx_rings, tx_timelines)
+    setup(sc, prog, eq_base, eq_size, rx_plan, tx_plan, tx_timelines, events)
+    groups = Groups()
+    map_changes(sc, groups, events)
+    commands(sc, groups, rx_plan, tx_plan, tx_timelines, events)
+    for item in sc.prog:
+        g = groups.at(item.get('hwy', 0), item['frame'])
+        g['lines'].extend(('EVQ', line) for line in item['lines'])
+    for ev in sc.events_extra:
+        events.append(tuple(ev[:4]) + (ev[4] if len(ev) > 4 else 0.0,))
+    evq = EventQueueModel(1 << eq_size, events)
+
+    def pulse_us(h, f):
+        return sc.phase_ns[h] / 1000.0 + 125.0 * f
+
+    ordered = sorted(groups.groups.values(),
+                     key=lambda g: (pulse_us(g['h'], g['f']), g['order']))
+    # program time as a slow host spends it: the setup has to end within the
+    # idle lead-in, and a map change within the frame before its swap
+    now = line_cost(prog.lines)
+    if not sc.loopback and now > 0.8 * 125.0 * sc.lead:
+        raise CaseError('setup takes about %.0f us, more than the lead-in' % now)
+    prog.lines.append('# timed actions (frame pulses counted from 0)')
+    for g in ordered:
+        now = max(now, pulse_us(g['h'], g['f'])) + (sc.settle_us if g['settle'] else 0)
+        now += line_cost(x for x in g['lines'] if isinstance(x, str))
+        if g['settle'] and now > pulse_us(g['h'], g['f']) + 125.0 * (sc.S - 2) / sc.S:
+            raise CaseError('map change on highway %d at frame %d cannot be written in time'
+                            % (g['h'], g['f'] + 1))
+        prog.lines.append('F %d %d' % (g['h'], g['f']))
+        if g['settle']:
+            prog.lines.append('T %d' % sc.settle_us)
+        for line in g['lines']:
+            if isinstance(line, tuple):
+                prog.lines.append(evq.line(line[1], g['f'] + (0.3 if g['settle'] else 0.0)))
+            else:
+                prog.lines.append(line)
+    prog.lines.append('# let every highway reach the end of the stimulus')
+    for h in range(sc.H):
+        prog.lines.append('F %d %d' % (h, sc.nframes - 1))
+    prog.lines.append('E')
+    head = ['# host program for case %s (%s)' % (sc.name, sc.config)]
+    plus = plusargs(sc, rx_plan, tx_plan, rings, eq_base, eq_size)
+    layout = {'eq_base': eq_base, 'eq_size': eq_size, 'rings': rings,
+              'rx_plan': rx_plan, 'tx_plan': tx_plan}
+    return head + prog.lines, plus, layout
+
+
+def plusargs(sc, rx_plan, tx_plan, rings, eq_base, eq_size):
+    plus = ['+stall=%g' % sc.stall, '+ack_min=%d' % sc.ack_min, '+ack_max=%d' % sc.ack_max]
+    for b in sc.bus_errors:
+        c = b['chan']
+        p = rx_plan[c] if b['dir'] == 'rx' else tx_plan[c]
+        if b['kind'] == 'desc':
+            addr = p['ring'] + 8 * b['frame']          # word 0 of the descriptor
+        else:
+            buf = p['bufs'][0][b['frame']]
+            addr = buf if b['dir'] == 'rx' else buf[0]  # first word of the buffer
+        plus.append('+err_addr=%08x' % addr)
+    for h in range(sc.H):
+        plus.append('+ppm%d=%d' % (h, sc.ppm[h]))
+        plus.append('+phase%d=%d' % (h, sc.phase_ns[h]))
+    for ft in sc.fp_faults:
+        plus.append('+fp_fault%d=%d:%s' % (ft['hwy'], ft['frame'], ft['kind']))
+    for st in sc.clk_stops:
+        plus.append('+clk_stop%d=%d:%d' % (st['hwy'], st['frame'], st['us']))
+    if sc.loopback:
+        plus.append('+loopback=1')
+    plus.append('+drain_us=%d' % sc.drain_us)
+    plus.append('+seed=%d' % sc.seed)
+    plus.append('+eq_base=%08x' % eq_base)
+    plus.append('+eq_size=%d' % eq_size)
+    for (c, d), (addr, log2) in sorted(rings.items()):
+        plus.append('+ring%d%s=%08x:%d' % (c, 'r' if d == 'rx' else 't', addr, log2))
+    return plus
+
+
+def line_cost(lines):
+    """Microseconds a host spends: 0.1 per register access, 0.0125 per preload."""
+    t = 0.0
+    for line in lines:
+        if line[:2] == 'M ':
+            t += 0.0125
+        elif line[:1] in 'WR':
+            t += 0.1
+    return t
+
+
+class EventQueueModel:
+    """Event queue and coalescing per registers.rst, driven by the expected
+    events' estimated times (line frames) and the program's own writes."""
+
+    def __init__(self, size, events):
+        self.size = size
+        self.events = sorted(events, key=lambda e: e[4])
+        self.next = 0
+        self.alloc = self.prod = self.cons = self.lost = 0
+        self.pending_ovf = False
+        self.ovf_sticky = False
+        self.loa_sticky = False
+        self.coal_count = 0
+        self.coal_time = 0
+        self.timer_from = None
+        self.now = 0.0
+
+    def _overflow(self, t):
+        # written as soon as space returns, carrying the drops so far
+        if self.alloc - self.cons < self.size:
+            self.alloc += 1
+            self.prod += 1
+            self.lost = 0
+            self.pending_ovf = False
+            if self.timer_from is None:
+                self.timer_from = t
+
+    def _post(self, t):
+        if self.pending_ovf:
+            self._overflow(t)
+        if self.alloc - self.cons >= self.size:
+            self.lost += 1
+            self.ovf_sticky = True
+            self.pending_ovf = True
+            return
+        self.alloc += 1
+        self.prod += 1
+        if self.timer_from is None:
+            self.timer_from = t
+
+    def advance(self, t, strict=True):
+        while self.next < len(self.events):
+            ev = self.events[self.next]
+            if ev[4] > t:
+                break
+            if strict and t - ev[4] < 0.5:
+                raise CaseError('program check at frame %.1f too close to an event' % t)
+            if ev[0] == EV_LOA and ev[3] == 1:
+                self.loa_sticky = True
+            self._post(ev[4])
+            self.next += 1
+        if strict and self.next < len(self.events) and self.events[self.next][4] - t < 0.15:
+            raise CaseError('program check at frame %.1f too close to an event' % t)
+        self.now = t
+
+    def irq_status(self):
+        ev = self.prod != self.cons and self.prod - self.cons >= max(1, self.coal_count)
+        if self.coal_time and self.prod != self.cons and self.timer_from is not None:
+            elapsed = (self.now - self.timer_from) * 125.0
+            if abs(elapsed - self.coal_time) < 70:
+                raise CaseError('coalescing time check too close to the limit')
+            ev = ev or elapsed >= self.coal_time
+        return int(ev) | self.ovf_sticky << 1 | self.loa_sticky << 3
+
+    def line(self, text, t):
+        parts = text.split()
+        op, name = parts[0], parts[1]
+        needs = '?' in parts or 'prod' in parts
+        modelled = needs or (op == 'W' and name in EVQ_REGS)
+        if modelled:
+            self.advance(t, strict=needs)
+        addr = REG[name] if name in REG else int(name, 16)
+        if op == 'R':
+            mask = int(parts[3], 16) if len(parts) > 3 else 0xFFFFFFFF
+            if parts[2] != '?':
+                val = int(parts[2], 16)
+            elif name == 'IRQ_STATUS':
+                val = self.irq_status()
+            else:
+                val = {'EQ_PROD': self.prod & 0xFFFF, 'EQ_CONS': self.cons & 0xFFFF,
+                       'EQ_LOST': self.lost}[name]
+            return 'R %05x %08x %08x' % (addr, val & mask, mask)
+        if op in ('W', 'WE'):
+            arg = parts[2]
+            if arg == 'prod':
+                val = self.prod & 0xFFFF
+            else:
+                val = int(arg, 16)
+            if op == 'W' and modelled:
+                if name == 'EQ_CONS':
+                    self.cons = val
+                    self.timer_from = None if self.prod == self.cons else t
+                    if self.pending_ovf:
+                        self._overflow(t)
+                elif name == 'IRQ_STATUS':
+                    if val & 2:
+                        self.ovf_sticky = False
+                    if val & 8:
+                        self.loa_sticky = False
+                elif name == 'COAL_COUNT':
+                    self.coal_count = val
+                elif name == 'COAL_TIME':
+                    self.coal_time = val
+            return '%s %05x %08x' % (op, addr, val)
+        raise CaseError('unknown program item %s' % text)

@@ -1,0 +1,283 @@
+# Checks a run's out/ against expect/: receive rings, transmit lines decoded
+# with the map, events as a multiset per channel and type, measured figures.
+import json
+import os
+
+import hdlc
+from tdm import MapTimeline, demap, read_hex
+from expect import event_key
+
+MAX_REPORT = 20
+
+
+def read_lines(path):
+    if not os.path.exists(path):
+        return None
+    out = []
+    with open(path) as fh:
+        for line in fh:
+            line = line.split('#', 1)[0].strip()
+            if line:
+                out.append(line)
+    return out
+
+
+def parse_rx(lines):
+    out = []
+    for line in lines or []:
+        p = line.split()
+        e = {'index': int(p[0], 0), 'status': int(p[1], 16),
+             'data': bytes.fromhex(p[2]) if len(p) > 2 and p[2] != 'prefix' else b'',
+             'loose': None}
+        if 'prefix' in p:
+            e['loose'] = int(p[p.index('prefix') + 1])
+        out.append(e)
+    return out
+
+
+def compare_rx(c, exp, got, fails):
+    # a returned entry always has a non-zero status word; zero = never written
+    got = [g for g in got if g['status'] != 0]
+    for n, (e, g) in enumerate(zip(exp, got)):
+        if e['index'] != g['index']:
+            fails.append('channel %d frame %d: expected ring index %d got %d'
+                         % (c, n, e['index'], g['index']))
+            return
+        if e['loose'] is None:
+            if e['status'] != g['status']:
+                fails.append('channel %d frame %d status: expected %08x got %08x'
+                             % (c, n, e['status'], g['status']))
+            ed, gd = e['data'], g['data']
+        else:
+            glen = g['status'] & 0x3FFF
+            if (e['status'] & ~0x3FFF) != (g['status'] & ~0x3FFF) or \
+                    not e['loose'] <= glen <= (e['status'] & 0x3FFF):
+                fails.append('channel %d frame %d status: expected %08x (LENGTH %d..%d) got %08x'
+                             % (c, n, e['status'], e['loose'], e['status'] & 0x3FFF,
+                                g['status']))
+            ed, gd = e['data'][:glen], g['data']
+        for k in range(min(len(ed), len(gd))):
+            if ed[k] != gd[k]:
+                fails.append('channel %d frame %d byte %d: expected %02x got %02x'
+                             % (c, n, k, ed[k], gd[k]))
+                break
+        else:
+            if len(ed) != len(gd):
+                fails.append('channel %d frame %d: expected %d octets got %d'
+                             % (c, n, len(ed), len(gd)))
+    if len(exp) != len(got):
+        fails.append('channel %d: expected %d receive frames got %d' % (c, len(exp), len(got)))
+
+
+def tx_decode(bits, fcs, min_flags):
+    """Transmit line of one channel -> lines: payload hex, ABORT, ERROR ..."""
+    out = []
+    n = 0
+    for fr in hdlc.decode_fast(bits):
+        if fr.kind != 'close':
+            out.append('ABORT')
+            n += 1
+            continue
+        f = hdlc.frame_fields(fr, fcs, 0)
+        if f['non_octet']:
+            out.append('ERROR frame %d: non-octet (%d bits)' % (n, fr.nbits))
+        elif len(fr.octets) < fcs // 8 + 1:
+            out.append('ERROR frame %d: short (%d octets)' % (n, len(fr.octets)))
+        elif f['fcs_err']:
+            out.append('ERROR frame %d: bad FCS (%s)' % (n, fr.octets.hex()))
+        else:
+            out.append(fr.octets[:-(fcs // 8)].hex())
+        if fr.flags_before < min_flags:
+            out.append('ERROR frame %d: %d flags before it, MIN_FLAGS %d'
+                       % (n, fr.flags_before, min_flags))
+        n += 1
+    return out
+
+
+def compare_tx(c, exp, got, fails):
+    errors = [g for g in got if g.startswith('ERROR')]
+    for e in errors[:3]:
+        fails.append('channel %d transmit: %s' % (c, e))
+    got = [g for g in got if not g.startswith('ERROR')]
+    for n, (e, g) in enumerate(zip(exp, got)):
+        if e == g:
+            continue
+        if 'ABORT' in (e, g):
+            fails.append('channel %d frame %d: expected %s got %s'
+                         % (c, n, 'abort' if e == 'ABORT' else 'frame',
+                            'abort' if g == 'ABORT' else 'frame'))
+            return
+        ed, gd = bytes.fromhex(e), bytes.fromhex(g)
+        for k in range(min(len(ed), len(gd))):
+            if ed[k] != gd[k]:
+                fails.append('channel %d frame %d byte %d: expected %02x got %02x'
+                             % (c, n, k, ed[k], gd[k]))
+                break
+        else:
+            fails.append('channel %d frame %d: expected %d octets got %d'
+                         % (c, n, len(ed), len(gd)))
+        return
+    if len(exp) != len(got):
+        fails.append('channel %d: expected %d transmit frames got %d' % (c, len(exp), len(got)))
+
+
+def parse_events(lines):
+    out = []
+    for line in lines or []:
+        p = line.split()
+        out.append((int(p[0], 0), int(p[1], 0), int(p[2], 0), int(p[3], 16)))
+    return out
+
+
+def compare_events(exp, got, ignore, fails):
+    def group(evs):
+        g = {}
+        for ev in evs:
+            if (ev[0], ev[1]) in ignore or (ev[0], -1) in ignore:
+                continue
+            g.setdefault(event_key(ev), []).append(ev[3])
+        return g
+    ge, gg = group(exp), group(got)
+    names = {1: 'FRAME_DONE', 2: 'RING_EMPTY', 3: 'UNDERRUN', 4: 'LOST', 5: 'BUS_ERR',
+             6: 'CMD_DONE', 7: 'MAP_SWAPPED', 8: 'LOA', 9: 'CLK_LOSS', 10: 'TXF_UFL',
+             11: 'OVERFLOW'}
+    for key in sorted(set(ge) | set(gg)):
+        e, g = ge.get(key, []), gg.get(key, [])
+        if key[0] == 6:
+            # a command that waits (stop) may complete after the next one
+            e, g = sorted(e), sorted(g)
+        t, d, c = key
+        what = 'events %s dir %s chan %s' % (names.get(t, t), d if d >= 0 else '-',
+                                             c if c >= 0 else '-')
+        if len(e) != len(g):
+            fails.append('%s: expected %d got %d' % (what, len(e), len(g)))
+        elif e != g:
+            k = next(i for i in range(len(e)) if e[i] != g[i])
+            fails.append('%s event %d: expected info %04x got %04x' % (what, k, e[k], g[k]))
+
+
+def latency(info, out):
+    """Closing flag (model: frame and line bit) to the acknowledge of its
+    status write (harness: out/status_wr.txt), with frame pulse times from
+    out/fp_hwy<h>.txt. Pairs the n-th expected frame of a channel with its
+    n-th receive status write."""
+    S = info['S']
+    fp = {}
+    for h in range(info['H']):
+        rows = read_lines(os.path.join(out, 'fp_hwy%d.txt' % h))
+        if rows:
+            fp[h] = dict((int(r.split()[0]), float(r.split()[1])) for r in rows)
+    wr = {}
+    for r in read_lines(os.path.join(out, 'status_wr.txt')) or []:
+        p = r.split()
+        if p[1] == 'r':
+            wr.setdefault(int(p[2]), []).append(float(p[0]))
+    if not fp or not wr:
+        return None
+    worst, n = 0.0, 0
+    for c, closes in info['rx_close'].items():
+        h = info['rx_hwy'][c]
+        times = sorted(wr.get(int(c), []))
+        pulses = fp.get(h, {})
+        for (f, p), t_ack in zip(closes, times):
+            if f not in pulses or f + 1 not in pulses:
+                continue
+            bit = (pulses[f + 1] - pulses[f]) / (8 * S)
+            worst = max(worst, t_ack - (pulses[f] + p * bit))
+            n += 1
+    return worst / 1000.0, n
+
+
+def check_figures(info, out, fails):
+    targets = info['targets']
+    lines = read_lines(os.path.join(out, 'figures.txt'))
+    figs = {}
+    for line in lines or []:
+        p = line.split()
+        if len(p) >= 2:
+            try:
+                figs[p[0]] = float(p[1])
+            except ValueError:
+                pass
+    for key in ('tb_errors', 'prog_errors'):
+        if figs.get(key, 0):
+            fails.append('harness reported %d errors (%s)' % (figs[key], key))
+    if 'lat_max_us' not in figs and info.get('rx_close'):
+        lat = latency(info, out)
+        if lat is not None:
+            figs['lat_max_us'], figs['lat_frames'] = lat
+            with open(os.path.join(out, 'latency.txt'), 'w') as fh:
+                fh.write('lat_max_us %.3f\nlat_frames %d\n' % lat)
+    if not targets:
+        return
+    if lines is None:
+        fails.append('no out/figures.txt for the targets')
+        return
+    for key, rule in sorted(targets.items()):
+        if key not in figs:
+            fails.append('figure %s missing' % key)
+            continue
+        v = figs[key]
+        for op in ('<=', '>=', '==', '<', '>'):
+            if rule.startswith(op):
+                lim = float(rule[len(op):])
+                ok = {'<=': v <= lim, '>=': v >= lim, '==': v == lim, '<': v < lim,
+                      '>': v > lim}[op]
+                if not ok:
+                    fails.append('figure %s = %g, target %s' % (key, v, rule))
+                break
+
+
+def check(case, rundir, write_decoded=True, parts=('rx', 'tx', 'events', 'figures')):
+    """Returns (passed, lines to print)."""
+    exp = os.path.join(rundir, 'expect')
+    out = os.path.join(rundir, 'out')
+    fails = []
+    with open(os.path.join(exp, 'check.json')) as fh:
+        info = json.load(fh)
+    for c in info['rx_chans'] if 'rx' in parts else []:
+        e = parse_rx(read_lines(os.path.join(exp, 'rx_ch%d.txt' % c)))
+        g = parse_rx(read_lines(os.path.join(out, 'rx_ch%d.txt' % c)) or [])
+        compare_rx(c, e, g, fails)
+    tx_chans = {int(c): v for c, v in info['tx_chans'].items()}
+    if tx_chans and 'tx' in parts:
+        tl = MapTimeline(info['H'], info['S'])
+        tl.versions = {int(h): [(f0, tuple(tuple(e) if e else None for e in tab))
+                                for f0, tab in vers]
+                       for h, vers in info['tx_map'].items()}
+        lines = {}
+        for h in range(info['H']):
+            path = os.path.join(out, 'txline_hwy%d.hex' % h)
+            if os.path.exists(path):
+                lines[h] = read_hex(path)
+        hwy_of = tl.chan_hwy()
+        streams = demap(tl, lines, set(tx_chans))
+        for c, cfg in sorted(tx_chans.items()):
+            e = read_lines(os.path.join(exp, 'tx_ch%d.txt' % c))
+            if c in hwy_of and hwy_of[c] not in lines:
+                if e:
+                    fails.append('channel %d: no captured line for highway %d' % (c, hwy_of[c]))
+                continue
+            got = tx_decode(streams.get(c, []), cfg['fcs'], cfg['min_flags'])
+            if write_decoded:
+                with open(os.path.join(out, 'tx_ch%d.txt' % c), 'w') as fh:
+                    fh.write('# decoded from the captured transmit line\n')
+                    fh.write(''.join(x + '\n' for x in got))
+            compare_tx(c, e, got, fails)
+    if info['events'] != 'off' and 'events' in parts:
+        e = parse_events(read_lines(os.path.join(exp, 'events.txt')))
+        got = read_lines(os.path.join(out, 'events.txt'))
+        if got is None:
+            fails.append('no out/events.txt')
+        else:
+            compare_events(e, parse_events(got), set(tuple(x) for x in info['events_ignore']),
+                           fails)
+    if 'figures' in parts:
+        check_figures(info, out, fails)
+    if not fails:
+        return True, ['PASS %s' % case]
+    text = ['FAIL %s: %s' % (case, fails[0])]
+    text += ['  also: %s' % f for f in fails[1:MAX_REPORT]]
+    if len(fails) > MAX_REPORT:
+        text.append('  (%d more)' % (len(fails) - MAX_REPORT))
+    return False, text

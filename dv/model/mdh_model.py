@@ -1,0 +1,115 @@
+# Reference model entry: a case and a configuration in, stim/ and expect/
+# out (formats of verification.rst, "Files between the model and the harness").
+import json
+import os
+
+import cases
+import expect
+import hostprog
+from tdm import write_hex
+
+
+class Generated:
+    pass
+
+
+def model(name, config):
+    """Run the model in memory; returns everything gen writes."""
+    sc = cases.expand(name, config)
+    timelines, tx_events = expect.tx_expect(sc)
+    if sc.loopback:
+        for c, o in sc.chans.items():
+            if o['rx'] and o['tx'] and o['slots'] != o['tx_slots']:
+                raise cases.CaseError('loopback needs equal maps')
+        line, _ = expect.synth_tx_lines(sc, timelines)
+        intents = {}
+        stim = {h: bytearray(b'\xff' * sc.S) for h in range(sc.H)}
+    else:
+        line, _, intents = expect.rx_line(sc)
+        stim = line
+    for sub in sc.rx_substitute:
+        # a frame boundary near a loss of alignment has no certain outcome
+        a = min(sub['frames']) - 1
+        b = max(sub['frames']) + sub.get('count', 1) + 1
+        for c, its in intents.items():
+            if sc.rx_hwy.get(c) != sub['hwy']:
+                continue
+            cap = sc.rx_cap[c]
+            for it in its:
+                fs, fe = expect.frame_at(cap, it['start']), expect.frame_at(cap, it['end'])
+                if a <= fs <= b or a <= fe <= b:
+                    raise cases.CaseError('channel %d: frame boundary near the not-aligned '
+                                          'frames %d..%d' % (c, a, b))
+    rx_cmds = expect.resolve_rx_cmds(sc, intents)
+    decoded, streams = expect.decode_rx(sc, line, rx_cmds)
+    alt = None
+    if sc.rx_substitute or any(op == 'abort' for v in rx_cmds.values() for _, op, _ in v):
+        alt, _ = expect.decode_rx(sc, line, rx_cmds, shift=0.25, subst_alt=True)
+    rings, rx_events = expect.rx_expect(sc, decoded, alt)
+    events = rx_events + tx_events
+    prog, plus, layout = hostprog.build(sc, rings, timelines, events)
+    g = Generated()
+    g.sc, g.timelines, g.stim, g.rx_line, g.intents = sc, timelines, stim, line, intents
+    g.rings, g.events, g.prog, g.plus, g.layout = rings, events, prog, plus, layout
+    g.rx_cmds, g.rx_streams = rx_cmds, streams
+    return g
+
+
+def rx_line_text(e):
+    text = '%d %08x %s' % (e['index'], e['status'], e['data'].hex())
+    if e['loose'] is not None:
+        text += ' prefix %d' % e['loose']
+    return text.rstrip()
+
+
+def write(g, outdir):
+    sc = g.sc
+    stim = os.path.join(outdir, 'stim')
+    exp = os.path.join(outdir, 'expect')
+    os.makedirs(stim, exist_ok=True)
+    os.makedirs(exp, exist_ok=True)
+    os.makedirs(os.path.join(outdir, 'out'), exist_ok=True)
+    for h in range(sc.H):
+        write_hex(os.path.join(stim, 'hwy%d.hex' % h), g.stim[h])
+    with open(os.path.join(stim, 'prog.txt'), 'w') as fh:
+        fh.write('\n'.join(g.prog) + '\n')
+    with open(os.path.join(stim, 'plusargs.txt'), 'w') as fh:
+        fh.write('\n'.join(g.plus) + '\n')
+    rx_chans = []
+    for c, epochs in sorted(g.rings.items()):
+        rx_chans.append(c)
+        with open(os.path.join(exp, 'rx_ch%d.txt' % c), 'w') as fh:
+            fh.write('# receive ring of channel %d: index, status word, data\n' % c)
+            for e in epochs[-1]:
+                fh.write(rx_line_text(e) + '\n')
+    tx_chans = {}
+    for c, tl in sorted(g.timelines.items()):
+        tx_chans[c] = {'fcs': tl.tx['fcs'], 'min_flags': tl.mf}
+        with open(os.path.join(exp, 'tx_ch%d.txt' % c), 'w') as fh:
+            fh.write('# transmit frames of channel %d, payload without FCS\n' % c)
+            for line in expect.tx_items_lines(tl):
+                fh.write(line + '\n')
+    with open(os.path.join(exp, 'events.txt'), 'w') as fh:
+        fh.write('# expected events: type dir chan info\n')
+        for ev in sorted(g.events, key=lambda e: (expect.event_key(e), e[4])):
+            fh.write('%d %d %d %04x\n' % ev[:4])
+    info = {'case': sc.name, 'config': sc.config, 'H': sc.H, 'S': sc.S,
+            'nframes': sc.nframes, 'rx_chans': rx_chans,
+            'tx_chans': {str(c): v for c, v in tx_chans.items()},
+            'tx_map': {str(h): [[f0, [list(e) if e else None for e in tab]]
+                                for f0, tab in vers]
+                       for h, vers in sc.tx_map.versions.items()},
+            'rx_close': {} if sc.loopback else {
+                str(c): [list(expect.line_position(sc, c, e['end'])) for es in epochs for e in es]
+                for c, epochs in sorted(g.rings.items())},
+            'rx_hwy': {str(c): h for c, h in sc.rx_hwy.items()},
+            'events': sc.events_mode, 'events_ignore': [list(x) for x in sc.events_ignore],
+            'targets': sc.targets}
+    with open(os.path.join(exp, 'check.json'), 'w') as fh:
+        json.dump(info, fh)
+
+
+def generate(name, config, outdir):
+    g = model(name, config)
+    write(g, outdir)
+    return g

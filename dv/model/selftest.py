@@ -1,0 +1,652 @@
+# Self-tests of the reference model, the generated programs and the checker.
+import multiprocessing
+import os
+import random
+import shutil
+import tempfile
+import time
+import traceback
+import zlib
+
+import cases
+import expect
+import hdlc
+import hostprog
+import mdh_check
+import mdh_model
+from tdm import MapTimeline, demap, map_lines, write_hex, read_hex
+
+TESTS = []
+
+
+def test(fn):
+    TESTS.append(fn)
+    return fn
+
+
+# --- framing ------------------------------------------------------------------------
+
+@test
+def fcs_check_values():
+    assert hdlc.fcs16(b'123456789') == 0x906E
+    assert hdlc.fcs32(b'123456789') == zlib.crc32(b'123456789') == 0xCBF43926
+    assert hdlc.fcs_octets(b'123456789', 16) == bytes((0x6E, 0x90))
+    assert hdlc.fcs_octets(b'123456789', 32) == bytes((0x26, 0x39, 0xF4, 0xCB))
+
+
+@test
+def fcs_residues():
+    rng = random.Random(11)
+    for n in list(range(0, 40)) + [1500]:
+        d = bytes(rng.getrandbits(8) for _ in range(n))
+        assert hdlc.crc16_reg(d + hdlc.fcs_octets(d, 16)) == 0xF0B8
+        assert hdlc.crc32_reg(d + hdlc.fcs_octets(d, 32)) == 0xDEBB20E3
+        bits = hdlc.bytes_to_bits(d)
+        assert hdlc.crc_bits(bits, 16) == hdlc.crc16_reg(d)
+        assert hdlc.crc_bits(bits, 32) == hdlc.crc32_reg(d)
+        bad = bytearray(d + hdlc.fcs_octets(d, 16))
+        bad[rng.randrange(len(bad))] ^= 1 << rng.randrange(8)
+        assert hdlc.crc16_reg(bad) != 0xF0B8
+
+
+@test
+def fast_crc_and_stuffing_equal_tables():
+    rng = random.Random(21)
+    for n in range(0, 300, 7):
+        d = rng.randbytes(n)
+        reg = rng.getrandbits(16)
+        assert hdlc.crc16_reg(d, reg) == hdlc.crc16_reg_table(d, reg)
+        for run in range(5):
+            heavy = bytes(rng.choice((0xFF, 0x7E, 0x1F, 0xF8, rng.getrandbits(8)))
+                          for _ in range(n))
+            a, ra = hdlc.stuff_bytes(heavy, run)
+            b, rb = hdlc.stuff_bytes_table(heavy, run)
+            assert list(a) == b and ra == rb, (n, run)
+
+
+@test
+def zero_insertion():
+    bits, run = hdlc.stuff_bytes(b'\xff\x03')
+    assert ''.join(map(str, bits)) == '11111' '0' '11111' '0' '000000' and run == 0
+    rng = random.Random(5)
+    for _ in range(200):
+        d = bytes(rng.choice((0xFF, 0x7E, 0x3F, 0xFC, rng.getrandbits(8)))
+                  for _ in range(rng.randint(1, 40)))
+        run = rng.randint(0, 4)
+        s, _ = hdlc.stuff_bytes(d, run)
+        s2, _ = hdlc.stuff_bits(hdlc.bytes_to_bits(d), run)
+        assert list(s) == s2
+        text = '1' * run + ''.join(map(str, s))
+        assert '111111' not in text
+        # removing the zeros restores the data (with the carried run in front)
+        assert hdlc.destuff([1] * run + list(s))[run:] == hdlc.bytes_to_bits(d)
+
+
+def random_frames(rng, n, width):
+    out = []
+    for _ in range(n):
+        style = rng.choice(['random', 'heavy', '7e', 'ff', 'zeros'])
+        length = rng.choice([1, 2, 3, rng.randint(1, 80), rng.randint(100, 400)])
+        out.append(cases.make_payload(style, length, rng))
+    return out
+
+
+def write_frames(rng, frames, width, w=None):
+    """Frames with random gaps; returns the writer and the expected octets."""
+    w = w or hdlc.LineWriter()
+    w.ones(rng.randint(0, 20))
+    w.flags(1)
+    want = []
+    for p in frames:
+        r = rng.random()
+        if r < 0.2:
+            w.bits.extend((1, 1, 1, 1, 1, 1, 0) * rng.randint(1, 3))     # shared zeros
+        elif r < 0.35:
+            w.flags(rng.randint(1, 4))
+        elif r < 0.45:
+            w.ones(rng.randint(7, 30))
+            w.flags(rng.randint(1, 2))
+        w.run = 0
+        w.frame_body(p, width)
+        w.flags(1)
+        want.append(bytes(p) + hdlc.fcs_octets(p, width))
+    w.ones(9)
+    return w, want
+
+
+@test
+def encode_decode_random():
+    for seed in range(40):
+        rng = random.Random(seed)
+        width = rng.choice((16, 32))
+        frames = random_frames(rng, 25, width)
+        w, want = write_frames(rng, frames, width)
+        got = hdlc.decode(w.bits)
+        assert [f.kind for f in got] == ['close'] * len(want), seed
+        assert [f.octets for f in got] == want, seed
+        for f in got:
+            st = hdlc.frame_fields(f, width, 0)
+            assert not (st['fcs_err'] or st['len_viol'] or st['non_octet'])
+
+
+@test
+def fast_decoder_equals_bit_decoder():
+    """The run-based decoder and the bit-level receiver agree, on frames and on
+    random bit garbage."""
+    for seed in range(60):
+        rng = random.Random(900 + seed)
+        if seed % 3:
+            w, _ = write_frames(rng, random_frames(rng, 10, 16), rng.choice((16, 32)))
+            bits = w.bits
+            for _ in range(rng.randint(0, 6)):
+                k = rng.randrange(len(bits))
+                bits[k] ^= 1
+        else:
+            p = rng.choice((0.5, 0.8, 0.9))
+            bits = [int(rng.random() < p) for _ in range(3000)]
+        a = [(f.kind, f.octets, f.tail_n, f.end, f.flags_before) for f in hdlc.decode(bits)]
+        b = [(f.kind, f.octets, f.tail_n, f.end, f.flags_before)
+             for f in hdlc.decode_fast(bytes(bits))]
+        assert a == b, seed
+
+
+@test
+def encode_map_decode_random():
+    """Random multi-slot, Nx56 and odd-mask channels through the mapper,
+    with map changes, back to frames."""
+    for seed in range(12):
+        rng = random.Random(100 + seed)
+        H, S = 2, 32
+        tl = MapTimeline(H, S)
+        free = {h: list(range(S)) for h in range(H)}
+        for h in free:
+            rng.shuffle(free[h])
+        init = {}
+        for c in range(6):
+            h = rng.randrange(H)
+            width = rng.choice((1, 2, 3, 5, 8))
+            mask = rng.choice((0xFF, 0xFF, 0x7F, 0x0F, 0x81, 0xFE))
+            init[c] = (h, [(free[h].pop(), mask) for _ in range(width)])
+        tl.set_initial(init)
+        nframes = 120
+        for f in sorted(rng.sample(range(5, 100), 4)):
+            c = rng.randrange(6)
+            h = init[c][0]
+            used = set(s for cc, (hh, sl) in init.items() if hh == h and cc != c for s, _ in sl)
+            pool = [s for s in range(S) if s not in used]
+            width = rng.randint(1, min(6, len(pool)))
+            new = [(s, rng.choice((0xFF, 0x7F, 0x3C))) for s in rng.sample(pool, width)]
+            tl.change(h, f, {c: new})
+            init[c] = (h, new)
+        cap = tl.capacity(nframes)
+        streams, want = {}, {}
+        for c in cap:
+            width = rng.choice((16, 32))
+            room = cap[c][nframes]
+            frames = []
+            for p in random_frames(rng, 8, width):
+                trial = random.Random(seed * 7 + c)
+                w, _ = write_frames(trial, frames + [p], width)
+                if len(w) > room:
+                    break
+                frames.append(p)
+            w, want[c] = write_frames(random.Random(seed * 7 + c), frames, width)
+            w.ones(room - len(w))
+            streams[c] = (w.bits, width)
+        lines = map_lines(tl, {c: s for c, (s, _) in streams.items()}, nframes,
+                          lambda h, f, s: rng.getrandbits(8))
+        back = demap(tl, lines)
+        for c, (bits, width) in streams.items():
+            assert back[c] == bytes(bits), (seed, c)
+            got = [f.octets for f in hdlc.decode(back[c])]
+            assert got == want[c], (seed, c)
+
+
+@test
+def mapper_round_trip_changes():
+    rng = random.Random(7)
+    tl = MapTimeline(2, 32)
+    tl.set_initial({0: (0, [(1, 0xFF), (2, 0x7F)]), 1: (1, [(0, 0x0F)]), 2: (0, [(9, 0xFF)])})
+    tl.change(0, 3, {0: [(5, 0xFF)], 2: [(1, 0xFF), (2, 0x81)]})
+    tl.change(0, 7, {0: [], 2: [(30, 0x7F)]})
+    tl.change(0, 9, {0: [(0, 0xFF), (31, 0xFE)]})
+    cap = tl.capacity(12)
+    assert cap[0][4] == 15 * 3 + 8 and cap[0][9] == cap[0][7]
+    streams = {c: [rng.getrandbits(1) for _ in range(cap[c][12])] for c in cap}
+    lines = map_lines(tl, streams, 12, lambda h, f, s: rng.getrandbits(8))
+    assert lines[0][0 * 32 + 9] & 0xFF in range(256)
+    back = demap(tl, lines)
+    assert all(back[c] == bytes(streams[c]) for c in streams)
+    # unmapped slots idle at 0xFF, unused mask bits are the fill
+    assert lines[0][8 * 32 + 3] == 0xFF
+
+
+@test
+def line_position_matches_mapper():
+    """A stream bit's line position, as the latency uses it, is where the
+    mapper puts it (through map changes and odd masks)."""
+    sc = cases.expand('map_swap', 'minimal')
+    rng = random.Random(8)
+    for c in sorted(sc.rx_cap)[:4]:
+        cap = sc.rx_cap[c]
+        for _ in range(20):
+            k = rng.randrange(cap[sc.nframes])
+            bits = [1] * cap[sc.nframes]
+            bits[k] = 0
+            lines = map_lines(sc.rx_map, {c: bits}, sc.nframes)
+            h = sc.rx_hwy[c]
+            pos = next(i for i, b in enumerate(lines[h]) if b != 0xFF)
+            f, s = divmod(pos, sc.S)
+            i = next(i for i in range(8) if not (lines[h][pos] >> i) & 1)
+            assert expect.line_position(sc, c, k) == (f, 8 * s + i)
+
+
+@test
+def shared_flags_and_zeros():
+    w = hdlc.LineWriter()
+    w.flags(3)
+    w.frame_body(b'\x01', 16)
+    w.flags(1)                                     # single shared flag
+    w.frame_body(b'\x02', 16)
+    w.flags(1)
+    w.bits.extend((1, 1, 1, 1, 1, 1, 0))           # next flag shares the zero
+    w.run = 0
+    w.frame_body(b'\x03', 32)
+    w.flags(1)
+    w.bits.extend((1, 1, 1, 1, 1, 1, 0) * 3)       # empty frames between shared zeros
+    w.flags(2)
+    w.ones(15)
+    got = hdlc.decode(w.bits)
+    assert [f.octets for f in got] == [b'\x01' + hdlc.fcs_octets(b'\x01', 16),
+                                       b'\x02' + hdlc.fcs_octets(b'\x02', 16),
+                                       b'\x03' + hdlc.fcs_octets(b'\x03', 32)]
+    # two flag completions in one octet: 0111111 0 111111 0 (bits 0 and 7)
+    got = hdlc.decode([1] * 8 + [0, 1, 1, 1, 1, 1, 1, 0, 1, 1, 1, 1, 1, 1, 0] + [1] * 9)
+    assert got == []
+
+
+@test
+def aborts_and_status():
+    def one(build, width=16, max_len=0):
+        w = hdlc.LineWriter()
+        w.flags(2)
+        build(w)
+        w.ones(16)
+        fr = hdlc.decode(w.bits)
+        return [(f.kind, hdlc.frame_fields(f, width, max_len), f) for f in fr]
+
+    r = one(lambda w: w.frame_body(b'abcdef', 16, abort_after=4))
+    assert len(r) == 1 and r[0][0] == 'abort' and r[0][2].octets == b'abcd'
+    f = r[0][1]
+    assert f['abort'] and not f['fcs_err'] and not f['non_octet'] and f['stored'] == 4
+    assert one(lambda w: w.frame_body(b'abc', 16, abort_after=0)) == []  # flag then 7 ones
+    r = one(lambda w: (w.frame_body(b'xyz', 16, extra_bits=(1, 0, 1)), w.flags(1)))
+    f = r[0][1]
+    assert f['non_octet'] and f['fcs_err'] and r[0][2].tail_n == 3 and f['stored'] == 5
+    r = one(lambda w: (w.frame_body(b'xyz', 32, bad_fcs=True), w.flags(1)), 32)
+    assert r[0][1]['fcs_err'] and not r[0][1]['len_viol']
+    r = one(lambda w: (w.frame_body(b'', 16), w.flags(1)))            # FCS only: short
+    assert r[0][1]['len_viol'] and not r[0][1]['fcs_err']
+    r = one(lambda w: (w.frame_body(b'q' * 30, 16), w.flags(1)), 16, 20)
+    assert r[0][1]['len_viol'] and r[0][1]['stored'] == 20 and not r[0][1]['fcs_err']
+    r = one(lambda w: (w.frame_body(None, 16, raw_bits=[1, 0, 1]), w.flags(1)))
+    assert r[0][1]['non_octet'] and r[0][1]['stored'] == 0 and r[0][1]['len_viol']
+    word = hdlc.status_word(5, abort=True)
+    assert word == 5 | 1 << 17 | 1 << 30
+
+
+@test
+def receiver_commands():
+    w = hdlc.LineWriter()
+    w.flags(1)
+    w.frame_body(b'A' * 40, 16)
+    w.flags(1)
+    w.frame_body(b'B' * 40, 16)
+    w.flags(1)
+    w.ones(20)
+    mid1 = 200
+    got = hdlc.decode(w.bits, commands=[(mid1, 'stop')])
+    assert len(got) == 1 and got[0].octets[:40] == b'A' * 40          # frame finishes
+    got = hdlc.decode(w.bits, commands=[(mid1, 'abort')])
+    assert len(got) == 1 and got[0].kind == 'cmd_abort' and len(got[0].octets) < 40
+    got = hdlc.decode(w.bits, commands=[(mid1, 'reset')])
+    assert got == []
+    got = hdlc.decode(w.bits, commands=[(mid1, 'reset'), (mid1 + 10, 'start')])
+    assert len(got) == 1 and got[0].octets[:2] == b'BB'
+
+
+@test
+def pool_overrun_and_lost():
+    rng = random.Random(3)
+
+    class Sc:
+        pass
+    o = {'rx': {'units': 2, 'thresh': 0, 'desc_limit': 1, 'max_len': 0}}
+    w = hdlc.LineWriter()
+    w.flags(1)
+    for p in (b'a' * 10, b'b' * 100, b'c' * 8, b'd' * 8):
+        w.frame_body(p, 16)
+        w.flags(1)
+    frames = hdlc.decode(w.bits, record_pos=True)
+    res, parks = expect.pool_model(frames, o, Sc(), [])
+    # 8 words, one always free, one kept for the status: 6 data words
+    assert res[0] == (12, False) and res[1] == (24, True) and res[2] is None and parks == 1
+    res, _ = expect.pool_model(frames, o, Sc(), [frames[2].end - 5])
+    assert res[2] is not None and res[3] is not None
+
+
+@test
+def tx_decoder_flags_and_errors():
+    w = hdlc.LineWriter()
+    w.ones(20)
+    w.flags(2)
+    w.frame_body(b'one', 16)
+    w.flags(1)
+    w.frame_body(b'two', 16)                   # one shared flag: MIN_FLAGS 2 violated
+    w.flags(1)
+    w.ones(10)
+    w.flags(2)
+    w.frame_body(b'three', 16, bad_fcs=True)
+    w.flags(1)
+    w.ones(10)
+    got = mdh_check.tx_decode(w.bits, 16, 2)
+    assert got[0] == b'one'.hex() and got[1] == b'two'.hex()
+    assert got[2].startswith('ERROR') and 'MIN_FLAGS' in got[2]
+    assert got[3].startswith('ERROR') and 'bad FCS' in got[3]
+    assert mdh_check.tx_decode(w.bits[:len(w.bits) - 40], 16, 1)[-1] != 'ABORT'
+
+
+@test
+def event_queue_model():
+    evs = [(1, 0, 0, i, 10.0 + 2 * i) for i in range(20)]
+    q = hostprog.EventQueueModel(16, evs)
+    assert q.line('R EQ_PROD ? 0000ffff', 60.0).endswith('00000010 0000ffff')
+    assert q.line('R EQ_LOST ?', 60.0).split()[2] == '00000004'
+    assert int(q.line('R IRQ_STATUS ? 00000007', 60.0).split()[2], 16) & 2
+    q.line('W EQ_CONS prod', 60.0)
+    assert q.prod == 17 and q.lost == 0
+
+
+# --- cases ---------------------------------------------------------------------------
+
+def emulate(g, rundir, extra_frames=16):
+    """An ideal device: out/ as the model expects it."""
+    sc = g.sc
+    out = os.path.join(rundir, 'out')
+    os.makedirs(out, exist_ok=True)
+    for c, epochs in g.rings.items():
+        with open(os.path.join(out, 'rx_ch%d.txt' % c), 'w') as fh:
+            for e in epochs[-1]:
+                fh.write('%d %08x %s\n' % (e['index'], e['status'], e['data'].hex()))
+    with open(os.path.join(out, 'events.txt'), 'w') as fh:
+        for ev in g.events:
+            fh.write('%d %d %d %04x\n' % ev[:4])
+    lines, streams = expect.synth_tx_lines(sc, g.timelines, sc.nframes + extra_frames)
+    for h in range(sc.H):
+        write_hex(os.path.join(out, 'txline_hwy%d.hex' % h), lines[h])
+    with open(os.path.join(out, 'figures.txt'), 'w') as fh:
+        fh.write('busy_pct 20\noverrun 0\nunderrun 0\nlost 0\ntx_ufl 0\ntb_errors 0\n')
+    # frame pulses and status writes: every status 10 us after its closing flag
+    bit = 125000.0 / (8 * sc.S)
+    for h in range(sc.H):
+        with open(os.path.join(out, 'fp_hwy%d.txt' % h), 'w') as fh:
+            fh.write('# frame pulse times, bit period %.3f ns\n' % bit)
+            for f in range(sc.nframes + extra_frames):
+                fh.write('%d %.1f\n' % (f, sc.phase_ns[h] + 125000.0 * f))
+    rows = []
+    for c, epochs in g.rings.items():
+        h = sc.rx_hwy[c]
+        for es in epochs:
+            for e in es:
+                f, p = expect.line_position(sc, c, e['end'])
+                t = sc.phase_ns[h] + 125000.0 * f + p * bit + 10000.0
+                rows.append((t, c, e['index'], e['status']))
+    with open(os.path.join(out, 'status_wr.txt'), 'w') as fh:
+        for t, c, i, w in sorted(rows):
+            fh.write('%.1f r %d %d %08x\n' % (t, c, i, w))
+    return lines, streams
+
+
+def check_intents(g):
+    """The independent decoder recovers every frame the line carries."""
+    sc = g.sc
+    streams = demap(sc.rx_map, g.rx_line)
+    for c, its in g.intents.items():
+        want = [it['want'] for it in its if it['want'] is not None]
+        got = [(f.kind, f.octets, f.tail_n) for f in hdlc.decode_fast(streams.get(c, b''))]
+        assert got == want, 'channel %d: line decodes to %d frames, %d intended' % (
+            c, len(got), len(want))
+
+
+def check_program(g):
+    """Parse prog.txt back: formats, windows, memory image, map, pools."""
+    sc = g.sc
+    S, H, C = sc.S, sc.H, sc.C
+    mem = {}
+    rx_shadow = {}
+    tx_shadow = {}
+    cfg = {}
+    swaps = 0
+    setup = True
+    versions = {'rx': {}, 'tx': {}}
+    cur_f = {}
+    tx_seen = {}
+    for line in g.prog:
+        if line.startswith('#'):
+            continue
+        p = line.split()
+        op = p[0]
+        assert op in ('W', 'WE', 'R', 'M', 'F', 'T', 'Q', 'E'), line
+        if op == 'M':
+            a, v = int(p[1], 16), int(p[2], 16)
+            assert a % 4 == 0 and a < hostprog.MEM_LIMIT, line
+            mem[a] = v
+        elif op == 'WE':
+            continue                                  # meant to be refused
+        elif op in ('W', 'R'):
+            a, v = int(p[1], 16), int(p[2], 16)
+            assert a < 1 << 20 and a % 4 == 0, line
+            if 0x10000 <= a < 0x18000:
+                win = (a - 0x10000) // 0x2000
+                idx = ((a - 0x10000) % 0x2000) // 4
+                assert idx < H * S and win in (0, 2), line
+                if op == 'W':
+                    (rx_shadow if win == 0 else tx_shadow)[idx] = v
+            elif 0x40000 <= a < 0x48000:
+                assert (a - 0x40000) // 32 < C, line
+                cfg[a] = v
+            elif op == 'W':
+                assert a <= 0x50, line
+                if a == hostprog.REG['CMD']:
+                    assert 1 <= v & 7 <= 5 and (v >> 16) < C and not v & ~0x3FF01FF, line
+                if a == hostprog.REG['MAP_SWAP']:
+                    assert not v & ~((1 << H) - 1 | ((1 << H) - 1) << 16), line
+                    for d, shadow in (('rx', rx_shadow), ('tx', tx_shadow)):
+                        for h in range(H):
+                            if v >> (h + 16 * (d == 'tx')) & 1:
+                                f = cur_f.get(h, -1) + 1 if not setup else 0
+                                tab = tuple(((e & 0x3FF), (e >> 16) & 0xFF)
+                                            if e >> 31 and (e >> 16) & 0xFF else None
+                                            for e in (shadow.get(h * S + s, 0)
+                                                      for s in range(S)))
+                                versions[d].setdefault(h, []).append((f, tab))
+                    swaps += 1
+        elif op == 'F':
+            setup = False
+            cur_f[int(p[1])] = int(p[2])
+            # transmit rings as preloaded before the first timed action
+            if not tx_seen:
+                tx_seen = dict(mem)
+    # every command written has its CMD_DONE expected, in order
+    cmds = {}
+    for line in g.prog:
+        p = line.split()
+        if p[0] == 'W' and int(p[1], 16) == hostprog.REG['CMD']:
+            v = int(p[2], 16)
+            cmds.setdefault(((v >> 8) & 1, v >> 16), []).append(v & 7)
+    done = {}
+    for ev in sorted(g.events, key=lambda e: e[4]):
+        if ev[0] == expect.EV_CMD_DONE:
+            done.setdefault((ev[1], ev[2]), []).append(ev[3])
+    assert cmds == done, 'commands written and CMD_DONE expected differ'
+    # error addresses hit the intended descriptor or buffer word
+    plus_err = [int(x.split('=')[1], 16) for x in g.plus if x.startswith('+err_addr=')]
+    assert len(plus_err) == len(sc.bus_errors)
+    # map versions match the scenario
+    for d, tl in (('rx', sc.rx_map), ('tx', sc.tx_map)):
+        for h, vers in versions[d].items():
+            for f, tab in vers:
+                assert tl.table(h, f) == tab, '%s map of highway %d at frame %d' % (d, h, f)
+    # transmit frames in host memory equal the expected frame list
+    mem0 = tx_seen or mem
+    for c, tl in g.timelines.items():
+        ring, log2 = g.layout['rings'][(c, 'tx')]
+        frames = []
+        for i in range(1 << log2):
+            a, w1 = mem0.get(ring + 8 * i, 0), mem0.get(ring + 8 * i + 4, 0)
+            if not w1 >> 31:
+                break
+            n = w1 & 0x3FFF
+            data = b''.join(mem0.get(a + 4 * k, 0).to_bytes(4, 'little')
+                            for k in range((n + 3) // 4))[:n]
+            frames.append(data)
+        assert frames == [bytes(x) for x in tl.tx['frames']], 'tx ring of channel %d' % c
+        base = 0x40000 + 32 * c
+        txc = cfg[base + 0x10]
+        assert (txc & 1) == (tl.tx['fcs'] == 32) and (txc >> 4) & 0xF == tl.tx['min_flags']
+    # receive rings: enough owned descriptors, each large enough
+    for c, epochs in g.rings.items():
+        ring, log2 = g.layout['rings'][(c, 'rx')]
+        assert cfg[0x40000 + 32 * c + 8] == ring and cfg[0x40000 + 32 * c + 12] == log2
+        owned = [i for i in range(1 << log2) if mem.get(ring + 8 * i + 4, 0) >> 31]
+        assert len(owned) >= len(epochs[-1]), 'rx ring of channel %d' % c
+    # pools: disjoint regions inside the pool, sizing rule unless the case says
+    for d, off in (('rx', 4), ('tx', 0x14)):
+        regions = sorted((v & 0x3FF, (v >> 10) & 0x7FF) for a, v in cfg.items()
+                         if (a - 0x40000) % 32 == off)
+        end = 0
+        for base, units in regions:
+            assert base >= end and units >= 1, '%s pool regions overlap' % d
+            end = base + units
+        assert end <= sc.units_total
+    plus = dict(x.split('=', 1) for x in g.plus)
+    assert plus['+eq_base'] == '%08x' % g.layout['eq_base']
+
+
+def planted_errors(g, rundir, lines, streams):
+    """A flipped line bit, a changed receive octet, a lost event: each caught."""
+    sc = g.sc
+    out = os.path.join(rundir, 'out')
+    done = 0
+    for c, tl in sorted(g.timelines.items()):
+        frames = [it for it in tl.out if it['kind'] == 'frame']
+        if not frames:
+            continue
+        it = frames[0]
+        bits = list(streams[c])
+        k = (it['s'] + it['e']) // 2
+        bits[k] ^= 1
+        st = dict(streams)
+        st[c] = bits
+        h = sc.tx_hwy[c]
+        bad = map_lines(sc.tx_map, st, len(lines[0]) // sc.S, hwys=[h])
+        write_hex(os.path.join(out, 'txline_hwy%d.hex' % h), bad[h])
+        ok, text = mdh_check.check(sc.name, rundir, write_decoded=False, parts=('tx',))
+        assert not ok, 'flipped transmit bit not caught'
+        write_hex(os.path.join(out, 'txline_hwy%d.hex' % h), lines[h])
+        done += 1
+        break
+    for c, epochs in sorted(g.rings.items()):
+        if epochs[-1] and epochs[-1][0]['data']:
+            path = os.path.join(out, 'rx_ch%d.txt' % c)
+            keep = open(path).read()
+            e = epochs[-1][0]
+            d = bytearray(e['data'])
+            d[len(d) // 2] ^= 0x10
+            with open(path, 'w') as fh:
+                fh.write('%d %08x %s\n' % (e['index'], e['status'], bytes(d).hex()))
+                fh.write(''.join(keep.splitlines(True)[1:]))
+            ok, _ = mdh_check.check(sc.name, rundir, write_decoded=False, parts=('rx',))
+            assert not ok, 'changed receive octet not caught'
+            with open(path, 'w') as fh:
+                fh.write(keep)
+            done += 1
+            break
+    if sc.events_mode != 'off' and g.events:
+        path = os.path.join(out, 'events.txt')
+        keep = open(path).read()
+        with open(path, 'w') as fh:
+            fh.write(''.join(keep.splitlines(True)[1:]))
+        ok, _ = mdh_check.check(sc.name, rundir, write_decoded=False, parts=('events',))
+        assert not ok, 'missing event not caught'
+        with open(path, 'w') as fh:
+            fh.write(keep)
+        done += 1
+    return done
+
+
+def case_test(args):
+    name, config = args
+    t0 = time.time()
+    tmp = tempfile.mkdtemp(prefix='mdh_selftest_')
+    try:
+        g = mdh_model.generate(name, config, tmp)
+        check_intents(g)
+        check_program(g)
+        # the written stim decodes like the in-memory line
+        if not g.sc.loopback:
+            for h in range(g.sc.H):
+                assert read_hex(os.path.join(tmp, 'stim', 'hwy%d.hex' % h)) == g.stim[h]
+        lines, streams = emulate(g, tmp)
+        ok, text = mdh_check.check(name, tmp)
+        assert ok, '\n'.join(text)
+        if g.rings and not g.sc.loopback:
+            import json
+            info = json.load(open(os.path.join(tmp, 'expect', 'check.json')))
+            lat = mdh_check.latency(info, os.path.join(tmp, 'out'))
+            n = sum(len(es) for ep in g.rings.values() for es in ep)
+            assert lat and abs(lat[0] - 10.0) < 0.01 and lat[1] == n, 'latency %s' % (lat,)
+        planted_errors(g, tmp, lines, streams)
+        return None, time.time() - t0
+    except Exception as e:
+        return '%s: %s\n%s' % (type(e).__name__, e, traceback.format_exc(limit=3)), \
+            time.time() - t0
+    finally:
+        shutil.rmtree(tmp, ignore_errors=True)
+
+
+def all_cases():
+    out = []
+    for name in cases.case_names():
+        raw = cases.load_raw(name)
+        assert raw.get('name') == name, 'case file %s names itself %s' % (name, raw.get('name'))
+        for config in cases.configs_of(raw):
+            out.append((name, config))
+    return out
+
+
+def main():
+    t0 = time.time()
+    passed = failed = 0
+    for fn in TESTS:
+        try:
+            fn()
+            print('ok    %s' % fn.__name__)
+            passed += 1
+        except Exception:
+            print('FAIL  %s\n%s' % (fn.__name__, traceback.format_exc(limit=4)))
+            failed += 1
+    jobs = all_cases()
+    # biggest first so the pool finishes together
+    jobs.sort(key=lambda j: 'fullload' not in j[0])
+    with multiprocessing.Pool(min(8, os.cpu_count() or 1)) as pool:
+        for (name, config), (err, dt) in zip(jobs, pool.map(case_test, jobs, chunksize=1)):
+            if err is None:
+                print('ok    case %s %s (%.1f s)' % (name, config, dt))
+                passed += 1
+            else:
+                print('FAIL  case %s %s: %s' % (name, config, err))
+                failed += 1
+    print('selftest time %.1f s' % (time.time() - t0))
+    print('%d passed, %d failed' % (passed, failed))
+    return 1 if failed else 0
