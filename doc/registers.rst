@@ -25,7 +25,9 @@ Range                Window                       Entry
 0x50000 - 0x53FFF    channel DMA status (RO)      ``0x50000 + 16*c``, 4 words
 ===================  ===========================  =============================
 
-Addresses beyond the configuration's H, S or C inside a window answer ERR.
+Addresses beyond the configuration's H, S or C inside a window answer ERR. The
+active copy of a map starts ``4*H*S`` bytes after its shadow (0x2000 in
+line-card, 0x100 in minimal).
 
 Global registers
 ----------------
@@ -210,7 +212,7 @@ Type   Name              ``INFO``
                          (``architecture.rst``, Registers and events)
 7      ``MAP_SWAPPED``   0; ``CHAN`` = highway, ``DIR`` = map direction
 8      ``LOA``           [0] 1 loss of alignment declared, 0 alignment recovered
-9      ``CLK_LOSS``      [0] 1 no words for 12.8 us, 0 words again
+9      ``CLK_LOSS``      [0] 1 no words for 25.6 us (minimal 102 us), 0 words again
 10     ``TXF_UFL``       0; transmit FIFO underflow on highway ``CHAN``
 11     ``OVERFLOW``      number of events not written (saturating at 65,535)
 =====  ================  ==================================================================

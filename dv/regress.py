@@ -22,6 +22,10 @@ UNITS = [
     ("unit_tx_linecard", "tb_mdh_tx_engine", "dv/unit/tx/tb.f", "linecard", [1, 2]),
     ("unit_tx_minimal", "tb_mdh_tx_engine", "dv/unit/tx/tb.f", "minimal", [3]),
     ("unit_dma_minimal", "tb_mdh_dma", "dv/unit/dma/tb.f", "minimal", [1, 2, 3, 4]),
+    ("unit_hwy_linecard", "tb_mdh_hwy", "dv/unit/hwy/tb.f", "linecard", [1, 2]),
+    ("unit_hwy_minimal", "tb_mdh_hwy", "dv/unit/hwy/tb.f", "minimal", [3]),
+    ("unit_tsmap_linecard", "tb_mdh_tsmap", "dv/unit/tsmap/tb.f", "linecard", [1]),
+    ("unit_tsmap_minimal", "tb_mdh_tsmap", "dv/unit/tsmap/tb.f", "minimal", [2]),
 ]
 
 # Top-level cases run per configuration (the rest run with `--cases`).

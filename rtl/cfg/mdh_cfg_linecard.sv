@@ -5,6 +5,6 @@ package mdh_cfg_pkg;
   parameter int unsigned NumSlots = 128;
   parameter int unsigned NumChannels = 1024;
   parameter int unsigned PoolBytes = 16384;
-  // Core cycles without a receive word before CLK_LOSS (12.8 us at 80 MHz).
-  parameter int unsigned ClkLossCycles = 1024;
+  // Core cycles without a receive word before CLK_LOSS (25.6 us at 80 MHz, over four words).
+  parameter int unsigned ClkLossCycles = 2048;
 endpackage

@@ -5,6 +5,6 @@ package mdh_cfg_pkg;
   parameter int unsigned NumSlots = 32;
   parameter int unsigned NumChannels = 8;
   parameter int unsigned PoolBytes = 2048;
-  // Core cycles without a receive word before CLK_LOSS (four word times at 2.048 MHz).
-  parameter int unsigned ClkLossCycles = 4096;
+  // Core cycles without a receive word before CLK_LOSS (102 us, over four word times at 2.048 MHz).
+  parameter int unsigned ClkLossCycles = 8192;
 endpackage

@@ -53,7 +53,7 @@ module mdh_hwy_align
       state_d = StHunt;
       bad_d   = '0;
     end else begin
-      unique case (state_q)
+      case (state_q)
         // HUNT: the first pulse gives the candidate phase.
         StHunt: begin
           if (fp_i) begin

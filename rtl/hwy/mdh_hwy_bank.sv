@@ -104,12 +104,12 @@ module mdh_hwy_bank
   logic [H-1:0] loa_new, clk_new, ufl_new;
   logic [H-1:0] loa_pend_q, loa_info_q, clk_pend_q, clk_info_q, ufl_pend_q;
   logic [H-1:0] loa_take, clk_take, ufl_take, any_pend;
-  logic [HwyW-1:0] rr_q, sel;
+  logic [HwyW-1:0] sel;
   logic sel_valid, ev_load, ev_drop;
   logic ev_valid_q;
   event_t ev_q, ev_d;
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [DropW-1:0] ev_drop_cnt_q;  // read by the bound checker only (drops must never happen)
+  logic [DropW-1:0] ev_drop_cnt_q;  // debug only: the bound checker asserts no drop ever happens
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign loa_new  = aligned_d ^ aligned_q;
@@ -118,25 +118,17 @@ module mdh_hwy_bank
   assign any_pend = loa_pend_q | clk_pend_q | ufl_pend_q;
   assign ev_load  = sel_valid && (!ev_valid_q || ev.ready);
 
-  // Round robin over highways, starting after the last one served.
-  always_comb begin
-    sel_valid = 1'b0;
-    sel       = '0;
-    for (int i = H - 1; i >= 0; i--) begin
-      if (any_pend[i] && (HwyW'(i) > rr_q)) begin
-        sel_valid = 1'b1;
-        sel       = HwyW'(i);
-      end
-    end
-    if (!sel_valid) begin
-      for (int i = H - 1; i >= 0; i--) begin
-        if (any_pend[i]) begin
-          sel_valid = 1'b1;
-          sel       = HwyW'(i);
-        end
-      end
-    end
-  end
+  // Round robin over highways with an event pending.
+  mdh_rr_arb #(
+    .N(H)
+  ) u_ev_arb (
+    .clk_i,
+    .rst_ni,
+    .req_i      (any_pend),
+    .advance_i  (ev_load),
+    .gnt_valid_o(sel_valid),
+    .gnt_idx_o  (sel)
+  );
 
   // Within a highway: LOA, then CLK_LOSS, then TXF_UFL.
   always_comb begin
@@ -175,7 +167,6 @@ module mdh_hwy_bank
       clk_pend_q    <= '0;
       clk_info_q    <= '0;
       ufl_pend_q    <= '0;
-      rr_q          <= '0;
       ev_valid_q    <= 1'b0;
       ev_drop_cnt_q <= '0;
     end else begin
@@ -184,9 +175,6 @@ module mdh_hwy_bank
       clk_pend_q <= (clk_pend_q & ~clk_take) | clk_new;
       clk_info_q <= (clk_info_q & ~clk_new) | loss_set;  // 1 lost
       ufl_pend_q <= (ufl_pend_q & ~ufl_take) | ufl_new;
-      if (ev_load) begin
-        rr_q <= sel;
-      end
       if (ev_load) begin
         ev_valid_q <= 1'b1;
       end else if (ev.ready) begin

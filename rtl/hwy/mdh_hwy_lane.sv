@@ -83,7 +83,6 @@ module mdh_hwy_lane
   logic [7:0] rx_byte;
   logic [3:0][7:0] word_bytes_q;
   logic [GroupW-1:0] word_group_q;
-  logic word_ok_q, word_ok_d;  // every byte of the word received while ALIGNED
   logic word_aligned_q, word_push_q;
   logic byte_last, word_last;
   logic [1:0] byte_idx;
@@ -96,14 +95,12 @@ module mdh_hwy_lane
   assign byte_last = (pos[2:0] == 3'd7);
   assign byte_idx  = pos[4:3];
   assign word_last = byte_last && (byte_idx == 2'd3);
-  assign word_ok_d = ((byte_idx == 2'd0) || word_ok_q) && aligned;
 
   always_ff @(posedge hw_clk_i) begin
     if (!hw_rst_n) begin
       rx_sr_q        <= '1;
       word_bytes_q   <= '1;
       word_group_q   <= '0;
-      word_ok_q      <= 1'b0;
       word_aligned_q <= 1'b0;
       word_push_q    <= 1'b0;
     end else begin
@@ -111,11 +108,10 @@ module mdh_hwy_lane
       word_push_q <= word_last;
       if (byte_last) begin
         word_bytes_q[byte_idx] <= rx_byte;
-        word_ok_q              <= word_ok_d;
       end
       if (word_last) begin
         word_group_q   <= pos[PosW-1:5];
-        word_aligned_q <= word_ok_d;
+        word_aligned_q <= aligned;  // ALIGNED is entered only at a word boundary
       end
     end
   end

@@ -289,7 +289,7 @@ module mdh_tsmap
   logic ev_sel_valid, ev_load, ev_drop, ev_valid_q;
   event_t ev_q;
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [DropW-1:0] ev_drop_cnt_q;  // read by the bound checker only (drops must never happen)
+  logic [DropW-1:0] ev_drop_cnt_q;  // debug only: the bound checker asserts no drop ever happens
   /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin

@@ -3,7 +3,8 @@
 module mdh_hwy_bank_lint_top
   import mdh_pkg::*;
 #(
-  localparam int unsigned H = mdh_cfg_pkg::NumHighways
+  parameter  bit          TxEnable = 1'b1,
+  localparam int unsigned H        = mdh_cfg_pkg::NumHighways
 ) (
   input  logic                  clk_i,
   input  logic                  rst_ni,
@@ -47,7 +48,9 @@ module mdh_hwy_bank_lint_top
   assign ev.ready      = ev_ready_i;
   assign ev_data_o     = ev.data;
 
-  mdh_hwy_bank u_hwy (
+  mdh_hwy_bank #(
+    .TxEnable(TxEnable)
+  ) u_hwy (
     .clk_i,
     .rst_ni,
     .rst_async_ni,

@@ -5,14 +5,15 @@ module tb_hwy_framer
 #(
   parameter int  Hwy       = 0,
   parameter real PeriodNs  = 122.0,
-  parameter int  IdleBits  = 100,   // bits before frame 0: the phase against the block
-  parameter bit  StopClock = 1'b0
+  parameter int  IdleBits  = 100,    // bits before frame 0: the phase against the block
+  parameter bit  StopClock = 1'b0,
+  parameter bit  AllOnes   = 1'b0    // the block's transmit side is off
 ) (
   output logic hw_clk_o,
   output logic hw_fp_o,
   output logic hw_rxd_o,
-  input  logic hw_txd_i,
-  input  logic aligned_i,  // the block's ALIGNED level (core clock), sampled mid-frame
+  input logic hw_txd_i,
+  input logic aligned_i,  // the block's ALIGNED level (core clock), sampled mid-frame
   output logic rx_dont_care_o,  // receive words carry an old phase: not checked
   output logic done_o
 );
@@ -29,7 +30,7 @@ module tb_hwy_framer
   // The frame pulse of position p in frame f, with the scheduled faults.
   function automatic logic pulse(int f, int p);
     if (f < 0) return 1'b0;
-    if (f == FrMissing || (f >= FrLoa && f < FrLoa + 3)) return 1'b0;
+    if (f == FrMissing || (f >= FrLoa && f < FrLoa + 3) || f == FrConfirmMiss) return 1'b0;
     if (f == FrLate) return p == 1;
     if (f == FrEarly - 1 && p == FrameBits - 1) return 1'b1;
     if (f == FrEarly) return 1'b0;
@@ -40,6 +41,7 @@ module tb_hwy_framer
   function automatic tx_class_e frame_class();
     realtime t1;
     t1 = frame_t0 + FrameBits * PeriodNs;
+    if (AllOnes) return TxOnes;
     if (frame_t0 > EnableOffNs + 2000.0 && t1 < EnableOnNs) return TxOnes;
     if (t1 > EnableOffNs && frame_t0 < EnableOnNs + 2000.0) return TxLoose;
     return tx_class(Hwy, frame);
@@ -48,7 +50,7 @@ module tb_hwy_framer
   initial begin
     hw_clk_o = 1'b0;
     stop_req = 1'b0;
-    #(PeriodNs * (1.0 + 0.1 * Hwy));
+    #(PeriodNs * (1.0 + 0.1 * Hwy + 0.001 * $urandom_range(0, 1000)));  // phase per seed
     forever begin
       #(PeriodNs / 2.0);
       if (stop_req) begin
@@ -63,7 +65,7 @@ module tb_hwy_framer
 
   initial begin
     frame = -1;
-    cur = FrameBits - 1 - IdleBits;
+    cur = FrameBits - 1 - IdleBits - $urandom_range(0, 7);
     errors = 0;
     data_bytes = 0;
     ones_bytes = 0;
@@ -89,8 +91,8 @@ module tb_hwy_framer
       if (cls == TxOnes && tx_sr != 8'hFF)
         fail($sformatf("slot %0d sent %h, expected all ones", cur / 8, tx_sr));
       if (cls == TxLoose && tx_sr != 8'hFF && tx_sr != tx_byte(Hwy, cur / 8))
-        fail($sformatf("slot %0d sent %h, expected %h or all ones", cur / 8, tx_sr, tx_byte(
-                       Hwy, cur / 8)));
+        fail($sformatf(
+             "slot %0d sent %h, expected %h or all ones", cur / 8, tx_sr, tx_byte(Hwy, cur / 8)));
       if (cls == TxData) data_bytes++;
       if (cls == TxOnes) ones_bytes++;
     end
@@ -114,6 +116,6 @@ module tb_hwy_framer
     cur = next;
     if (cur % 8 == 0) rx_cur = (frame < 0) ? 8'hFF : rx_byte(8'(frame), Hwy, cur / 8);
     hw_rxd_o = rx_cur[cur%8];
-    hw_fp_o = pulse(frame, cur);
+    hw_fp_o  = pulse(frame, cur);
   end
 endmodule

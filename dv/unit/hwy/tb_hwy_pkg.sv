@@ -6,19 +6,20 @@ package tb_hwy_pkg;
   localparam real BitNs = 125000.0 / real'(FrameBits);  // 125 us frames in both configurations
 
   // Schedule in framer frame numbers (doc/architecture.rst, Frame-pulse check).
-  localparam int FrMissing = 10;  // no pulse
-  localparam int FrLate = 12;  // pulse one bit late
+  localparam int FrMissing = 9;  // no pulse
+  localparam int FrLate = 11;  // pulse one bit late
   localparam int FrEarly = 14;  // pulse one bit early (last bit of the frame before)
   localparam int FrLoa = 16;  // three frames without a pulse
   localparam int FrSlip = 24;  // frame FrSlip-1 ends SlipBits early: a new phase
+  localparam int FrConfirmMiss = FrSlip + 4;  // no pulse in CONFIRM after the slip: HUNT again
   localparam int SlipBits = 13;
-  localparam int FrStop = 31;  // odd highways: bit clock stopped in the middle of the frame
-  localparam int FrEnd = 36;
+  localparam int FrStop = 33;  // odd highways: bit clock stopped in the middle of the frame
+  localparam int FrEnd = 38;
   localparam real StopNs = (S == 128) ? 40000.0 : 150000.0;  // beyond ClkLossCycles + a word
   localparam real EnableOffNs = 620000.0;  // CTRL.ENABLE = 0 in this window
   localparam real EnableOnNs = 920000.0;
   localparam real ResponderOnNs = 30000.0;  // transmit responder silent before: one TXF_UFL
-  localparam int FpErrTotal = 10;  // 1 + 1 + 2 single faults, 3 at LOA, 3 after the slip
+  localparam int FpErrTotal = 11;  // 1 + 1 + 2 single faults, 3 at LOA, 3 + 1 after the slip
 
   // Receive byte of slot s in frame f: slot 0 carries the frame number.
   function automatic logic [7:0] rx_byte(logic [7:0] f, int h, int s);
@@ -34,7 +35,7 @@ package tb_hwy_pkg;
   function automatic logic aligned_at(int h, int f);
     if (f <= 0) return 1'b0;
     if (f >= FrLoa + 3 && f <= FrLoa + 4) return 1'b0;
-    if (f >= FrSlip + 2 && f <= FrSlip + 3) return 1'b0;
+    if (f >= FrSlip + 2 && f <= FrConfirmMiss + 1) return 1'b0;
     if (h % 2 == 1 && f == FrStop + 1) return 1'b0;
     return 1'b1;
   endfunction
@@ -48,8 +49,8 @@ package tb_hwy_pkg;
 
   function automatic tx_class_e tx_class(int h, int f);
     if (f <= 0) return TxOnes;
-    if (f == 1 || f == FrLoa + 3 || f == FrLoa + 5 || f == FrSlip + 4) return TxLoose;
-    if (f == FrLoa + 4 || f == FrSlip + 3) return TxOnes;
+    if (f == 1 || f == FrLoa + 3 || f == FrLoa + 5 || f == FrConfirmMiss + 2) return TxLoose;
+    if (f == FrLoa + 4 || (f >= FrSlip + 3 && f <= FrConfirmMiss + 1)) return TxOnes;
     if (f >= FrSlip && f <= FrSlip + 2) return TxAny;
     if (h % 2 == 1 && (f == FrStop || f == FrStop + 2)) return TxLoose;
     if (h % 2 == 1 && f == FrStop + 1) return TxOnes;

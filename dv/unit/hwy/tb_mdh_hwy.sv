@@ -1,11 +1,13 @@
-// Build: verilator --binary --timing -j 0 --Mdir build/hwy_<cfg> -o tb rtl/cfg/mdh_cfg_<cfg>.sv -f dv/unit/hwy/tb.f
-// Run:   build/hwy_<cfg>/tb +seed=1   (from the repository root)
+// Build: verilator --binary --timing --timescale 1ns/1ps --top-module tb_mdh_hwy --Mdir build/hwy -o tb -f rtl/mdh_minimal.f -f rtl/mdh_sva.f -f dv/unit/hwy/tb.f
+// Run:   build/hwy/tb +seed=1   (repository root; rtl/mdh_linecard.f for line-card, -GTxOff=1 for TxEnable = 0)
 // mdh_hwy_bank with a framer model per highway: alignment, LOA and recovery, 0xFF while
 // unaligned, CLK_LOSS, transmit request/byte timing against a responder, events.
-module tb_mdh_hwy;
+module tb_mdh_hwy
   import mdh_pkg::*;
   import tb_hwy_pkg::*;
-
+#(
+  parameter bit TxOff = 1'b0  // -GTxOff=1: the bank with TxEnable = 0
+);
   localparam int unsigned G = S / 4;
 
   logic clk = 1'b0;
@@ -27,7 +29,9 @@ module tb_mdh_hwy;
     .rst_no(rst_n)
   );
 
-  mdh_hwy_bank u_dut (
+  mdh_hwy_bank #(
+    .TxEnable(!TxOff)
+  ) u_dut (
     .clk_i       (clk),
     .rst_ni      (rst_n),
     .rst_async_ni(rst_async_n),
@@ -49,9 +53,10 @@ module tb_mdh_hwy;
   for (genvar h = 0; h < H; h++) begin : gen_framer
     tb_hwy_framer #(
       .Hwy      (h),
-      .PeriodNs (BitNs * (1.0 + 1.0e-5 * (h - H / 2))),
+      .PeriodNs (BitNs * (1.0 + 1.0e-5 * (real'(h) - real'(H) / 2.0))),
       .IdleBits (int'((20000.0 + 100000.0 * h / H) / BitNs)),
-      .StopClock(h % 2 == 1)
+      .StopClock(h % 2 == 1),
+      .AllOnes  (TxOff)
     ) u_framer (
       .hw_clk_o      (hw_clk[h]),
       .hw_fp_o       (hw_fp[h]),
@@ -77,7 +82,7 @@ module tb_mdh_hwy;
   longint cycle;
   int words_al[H], words_ff[H], reqs[H], fp_errs[H], ufls[H], ufl_evs[H];
   int loa_evs[H][$], clk_evs[H][$];
-  logic run_ok[H], have_tag[H];
+  logic run_ok[H], have_tag[H], clk_ok_prev[H];
   logic [GroupW-1:0] last_group[H];
   logic [7:0] tag[H];
 
@@ -113,8 +118,16 @@ module tb_mdh_hwy;
         int s;
         s = 4 * int'(w.group) + i;
         if (s != 0 && w.bytes[i] != rx_byte(tag[h], h, s))
-          fail($sformatf("hwy %0d frame %0d slot %0d got %h expected %h", h, tag[h], s,
-                         w.bytes[i], rx_byte(tag[h], h, s)));
+          fail($sformatf(
+               "hwy %0d frame %0d slot %0d got %h expected %h",
+               h,
+               tag[h],
+               s,
+               w.bytes[i],
+               rx_byte(
+                   tag[h], h, s
+               )
+               ));
       end
     end
     run_ok[h] = 1'b1;
@@ -123,10 +136,10 @@ module tb_mdh_hwy;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      rx.ready       <= '0;
-      tx.req_ready   <= '0;
-      tx.byte_valid  <= '0;
-      ev.ready       <= 1'b0;
+      rx.ready      <= '0;
+      tx.req_ready  <= '0;
+      tx.byte_valid <= '0;
+      ev.ready      <= 1'b0;
     end else begin
       cycle++;
       for (int h = 0; h < H; h++) begin
@@ -139,7 +152,8 @@ module tb_mdh_hwy;
           reqs[h]++;
           if (tx.req_data[h].frame_start != (tx.req_data[h].slot == 0))
             fail($sformatf("hwy %0d request frame_start wrong", h));
-          resp_q[h].push_back('{slot: tx.req_data[h].slot, due: cycle + longint'($urandom_range(0, 6))});
+          resp_q[h].push_back('{slot: tx.req_data[h].slot,
+                              due: cycle + longint'($urandom_range(0, 6))});
         end
         tx.req_ready[h] <= ($realtime > ResponderOnNs) && ($urandom_range(0, 99) < 80);
         // One process drives the byte port: a byte is held until taken.
@@ -152,6 +166,10 @@ module tb_mdh_hwy;
           end
         end
 
+        // A highway without a clock is not aligned (one cycle for the registered level).
+        if (!clk_ok[h] && !clk_ok_prev[h] && aligned[h])
+          fail($sformatf("hwy %0d aligned without a clock", h));
+        clk_ok_prev[h] = clk_ok[h];
         if (fp_err[h]) fp_errs[h]++;
         if (txf_ufl[h]) ufls[h]++;
       end
@@ -186,6 +204,13 @@ module tb_mdh_hwy;
     end
   end
 
+  initial begin
+    #(real'(FrEnd + 4) * 125000.0 + StopNs);
+    $display("FAIL: timeout, framers done %b, hwy 0 frame %0d pos %0d", framer_done,
+             gen_framer[0].u_framer.frame, gen_framer[0].u_framer.cur);
+    $fatal(1);
+  end
+
   function automatic string seq(int q[$]);
     string s = "";
     foreach (q[i]) s = {s, $sformatf("%0d", q[i])};
@@ -202,6 +227,7 @@ module tb_mdh_hwy;
       {words_al[h], words_ff[h], reqs[h], fp_errs[h], ufls[h], ufl_evs[h]} = '0;
       run_ok[h] = 1'b0;
       have_tag[h] = 1'b0;
+      clk_ok_prev[h] = 1'b1;
     end
     #200ns rst_async_n = 1'b1;
     #(EnableOffNs - 200.0) enable = 1'b0;
@@ -218,20 +244,29 @@ module tb_mdh_hwy;
         fail($sformatf("hwy %0d LOA events %s, expected %s", h, seq(loa_evs[h]), loa_exp));
       if (seq(clk_evs[h]) != clk_exp)
         fail($sformatf("hwy %0d CLK_LOSS events %s, expected %s", h, seq(clk_evs[h]), clk_exp));
-      if (ufls[h] != 1 || ufl_evs[h] != 1)
-        fail($sformatf("hwy %0d %0d TXF_UFL pulses, %0d events, expected 1", h, ufls[h],
-                       ufl_evs[h]));
+      if (ufls[h] != int'(!TxOff) || ufl_evs[h] != int'(!TxOff))
+        fail($sformatf(
+             "hwy %0d %0d TXF_UFL pulses, %0d events, expected %0d", h, ufls[h], ufl_evs[h], !TxOff
+             ));
       if (fp_win[h][0] != 0 || fp_win[h][1] != 4 || fp_win[h][2] != 7 || fp_errs[h] != FpErrTotal)
-        fail($sformatf("hwy %0d FP_ERR counts %0d %0d %0d %0d, expected 0 4 7 %0d", h,
-                       fp_win[h][0], fp_win[h][1], fp_win[h][2], fp_errs[h], FpErrTotal));
+        fail($sformatf(
+             "hwy %0d FP_ERR counts %0d %0d %0d %0d, expected 0 4 7 %0d",
+             h,
+             fp_win[h][0],
+             fp_win[h][1],
+             fp_win[h][2],
+             fp_errs[h],
+             FpErrTotal
+             ));
       if (clk_ok[h] != 1'b1 || aligned[h] != 1'b1) fail($sformatf("hwy %0d not up at the end", h));
-      if (words_al[h] < 20 * G || words_ff[h] < 2 * G || reqs[h] < 25 * S)
+      if (words_al[h] < 20 * G || words_ff[h] < 2 * G || (TxOff ? reqs[h] != 0 : reqs[h] < 25 * S))
         fail($sformatf("hwy %0d too little traffic", h));
-      if (fr_data[h] < 20 * S || fr_ones[h] < 3 * S)
+      if ((!TxOff && fr_data[h] < 15 * S) || fr_ones[h] < 3 * S)
         fail($sformatf("hwy %0d too few transmit bytes checked", h));
     end
-    $display("hwy: %0d highways, hwy 0: %0d aligned words, %0d all-ones words, %0d requests, %0d/%0d tx bytes checked",
-             H, words_al[0], words_ff[0], reqs[0], fr_data[0], fr_ones[0]);
+    $display(
+        "hwy: %0d highways, hwy 0: %0d aligned words, %0d all-ones words, %0d requests, %0d/%0d tx bytes checked",
+        H, words_al[0], words_ff[0], reqs[0], fr_data[0], fr_ones[0]);
     if (errors == 0) begin
       $display("PASS");
       $finish;

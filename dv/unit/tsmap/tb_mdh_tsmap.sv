@@ -1,5 +1,5 @@
-// Build: verilator --binary --timing -j 0 --Mdir build/tsmap_<cfg> -o tb rtl/cfg/mdh_cfg_<cfg>.sv -f dv/unit/tsmap/tb.f
-// Run:   build/tsmap_<cfg>/tb +seed=1 +verilator+rand+reset+2   (from the repository root)
+// Build: verilator --binary --timing --timescale 1ns/1ps --top-module tb_mdh_tsmap --Mdir build/tsmap -o tb -f rtl/mdh_minimal.f -f rtl/mdh_sva.f -f dv/unit/tsmap/tb.f
+// Run:   build/tsmap/tb +seed=1   (from the repository root; rtl/mdh_linecard.f for line-card)
 // mdh_tsmap against a shadow/active model: engine reads up to one per cycle, software
 // reads and writes with refusals, swaps at frame starts, copy coherence, reset sweep.
 module tb_mdh_tsmap;
@@ -71,7 +71,7 @@ module tb_mdh_tsmap;
     sw_issued -= sw_q.size();
     swaps -= $countones(m_copying);
     for (int b = 0; b < 2; b++)
-    for (int h = 0; h < H; h++) for (int s = 0; s < S; s++) model[b][h][s] = '0;
+      for (int h = 0; h < H; h++) for (int s = 0; s < S; s++) model[b][h][s] = '0;
     m_active  = '0;
     m_pend    = '0;
     m_copying = '0;
@@ -99,7 +99,7 @@ module tb_mdh_tsmap;
       swap_req      <= '0;
       ev.ready      <= 1'b0;
     end else begin
-      logic [HwyW-1:0] h;
+      logic [ HwyW-1:0] h;
       logic [SlotW-1:0] s;
       logic fs, act, range_err, refuse, b;
       cycle++;
@@ -119,7 +119,8 @@ module tb_mdh_tsmap;
 
       // Busy flags against the model.
       for (int i = 0; i < H; i++) begin
-        if (m_pend[i] && !swap_drv[i] && !busy[i]) fail($sformatf("hwy %0d swap pending but not busy", i));
+        if (m_pend[i] && !swap_drv[i] && !busy[i])
+          fail($sformatf("hwy %0d swap pending but not busy", i));
         if (!m_pend[i] && !m_copying[i] && busy[i]) fail($sformatf("hwy %0d busy while idle", i));
       end
 
@@ -133,7 +134,11 @@ module tb_mdh_tsmap;
         if (bus.we) begin
           refuse = range_err || act || busy[h];
           if (!refuse) begin
-            model[b][h][s] = '{en: bus.wdata[31], mask: bus.wdata[23:16], chan: bus.wdata[ChanW-1:0]};
+            model[b][h][s] = '{
+                en: bus.wdata[31],
+                mask: bus.wdata[23:16],
+                chan: bus.wdata[ChanW-1:0]
+            };
           end else begin
             sw_refused++;
           end
@@ -142,7 +147,8 @@ module tb_mdh_tsmap;
           sw_q.push_back('{err: 1'b1, check: 1'b1, rdata: '0});
         end else begin
           // A shadow read during the copy of its highway sees a partial copy.
-          sw_q.push_back('{err: 1'b0, check: act || !(m_copying[h] && busy[h]), rdata: fmt(model[b][h][s])});
+          sw_q.push_back('{err: 1'b0, check: act || !(m_copying[h] && busy[h]),
+                         rdata: fmt(model[b][h][s])});
         end
         sw_issued++;
         bus.req <= 1'b0;
@@ -211,7 +217,7 @@ module tb_mdh_tsmap;
         if (!m_pend[h]) begin
           swap_req[h] <= 1'b1;
           swap_drv[h] = 1'b1;
-          m_pend[h] = 1'b1;
+          m_pend[h]   = 1'b1;
         end
       end
 
@@ -245,8 +251,8 @@ module tb_mdh_tsmap;
     eng_pct = 50;
     repeat (20000) begin
       @(posedge clk);
-      if (busy == '0 && m_copying == '0 && rd_list.size() == 0 && sw_q.size() == 0
-          && !bus.req) break;
+      if (busy == '0 && m_copying == '0 && rd_list.size() == 0 && sw_q.size() == 0 && !bus.req)
+        break;
     end
   endtask
 
@@ -262,6 +268,8 @@ module tb_mdh_tsmap;
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
+    // Power-up garbage in the map RAM: only the reset sweep may clear it.
+    for (int a = 0; a < 2 * H * S; a++) u_dut.u_ram.mem_q[a] = $bits(map_entry_t)'($urandom());
     errors  = 0;
     traffic = 1'b0;
     eng_pct = 50;
@@ -293,11 +301,14 @@ module tb_mdh_tsmap;
     drain();
     read_all();
     if (busy != '0 || m_copying != '0 || sw_q.size() != 0) fail("not drained at the end");
-    if (sw_issued != sw_answered) fail($sformatf("software %0d issued, %0d answered", sw_issued, sw_answered));
+    if (sw_issued != sw_answered)
+      fail($sformatf("software %0d issued, %0d answered", sw_issued, sw_answered));
     if (swaps != events) fail($sformatf("%0d swaps, %0d events", swaps, events));
-    if (swaps < 50 || sw_refused < 50 || eng_checked < 10000 || blocked < 5) fail("too little traffic");
-    $display("tsmap: %0d engine reads, %0d software accesses (%0d refused), %0d swaps (%0d held by a copy)",
-             eng_checked, sw_issued, sw_refused, swaps, blocked);
+    if (swaps < 50 || sw_refused < 50 || eng_checked < 10000 || blocked < 5)
+      fail("too little traffic");
+    $display(
+        "tsmap: %0d engine reads, %0d software accesses (%0d refused), %0d swaps (%0d held by a copy)",
+        eng_checked, sw_issued, sw_refused, swaps, blocked);
     if (errors == 0) begin
       $display("PASS");
       $finish;
