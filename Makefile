@@ -15,7 +15,7 @@ lint:
 	  echo "lint: verilator $$c"; \
 	  verilator --lint-only $(VFLAGS) --top-module mdh_top -f rtl/mdh_$$c.f -f rtl/mdh_sva.f || exit 1; \
 	  echo "lint: slang $$c"; \
-	  slang --quiet --top mdh_top --timescale 1ns/1ps -Wextra -Werror -f rtl/mdh_$$c.f -f rtl/mdh_sva.f || exit 1; \
+	  slang --quiet --top mdh_top --timescale 1ns/1ps -Wextra -Werror -f rtl/lint/slang.f -f rtl/mdh_$$c.f -f rtl/mdh_sva.f || exit 1; \
 	done
 
 # Yosys reads the synthesis view of each configuration and fails on latches,
@@ -25,7 +25,7 @@ lint:
 elab: | $(BUILD)
 	@for c in $(CFGS); do \
 	  echo "elab: $$c"; \
-	  slang --quiet --top mdh_top -DSYNTHESIS -Wunassigned-variable -Wundriven-port -Werror -f rtl/mdh_$$c.f || exit 1; \
+	  slang --quiet --top mdh_top -DSYNTHESIS -Wunassigned-variable -Wundriven-port -Werror -f rtl/lint/slang.f -f rtl/mdh_$$c.f || exit 1; \
 	  TMPDIR=/tmp yosys -q -l $(BUILD)/elab_$$c.log -p "read_slang -DSYNTHESIS --top mdh_top -f rtl/mdh_$$c.f; \
 	    hierarchy -check -top mdh_top; proc; flatten; opt_clean; \
 	    select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; check -assert; stat" \

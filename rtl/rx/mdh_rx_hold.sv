@@ -34,7 +34,7 @@ module mdh_rx_hold
     any_ev_o = 1'b0;
     was_open_o = (l_i.state == RxOpen);
     if (tok_i) begin
-      unique case (tok_op_i)
+      case (tok_op_i)
         CmdReset: l = '{state: RxStopped, hold: '0, hold_n: '0, stop_req: 1'b0};
         CmdStart: begin
           if (l.state == RxStopped) l = '{state: RxHunt, hold: '0, hold_n: '0, stop_req: 1'b0};

@@ -101,7 +101,7 @@ module mdh_tx_symbol
     fcs = ~c.crc;
 
     if (tok_i) begin
-      unique case (tok_op_i)
+      case (tok_op_i)
         CmdReset: begin
           c = '0;
           c.state = TxStopped;
@@ -167,7 +167,7 @@ module mdh_tx_symbol
             c.hdr_ok = 1'b0;
             c.crc = '1;
           end
-          unique case (c.state)
+          case (c.state)
             TxData: begin
               if (avail == '0) begin
                 // Underrun: abort on the line, drop the rest of the frame as it comes.

@@ -1,0 +1,3 @@
+// slang waivers, one per line with its reason.
+// Width casts that are identities in one configuration are needed in the other.
+-Wno-useless-cast
