@@ -824,8 +824,8 @@ the reset's CMD_DONE is posted. A second command to a channel is applied in
 order behind the first (tokens and DMA steps keep FIFO order).
 
 Events. Sources post ``{type, dir, chan, info, fence}`` into a 16-deep staging
-FIFO (round robin over sources; sources that cannot wait drop and count when it
-is full). The writer allocates the next slot (``alloc``) and puts the entry into
+FIFO (round robin over sources; every source can wait, so the FIFO applies
+back-pressure and never drops). The writer allocates the next slot (``alloc``) and puts the entry into
 the fenced queue (fenced on the write it reports, if any); several event writes
 can be outstanding. ``EQ_PROD`` advances, in order, as their acknowledges
 arrive, and only then does the coalescing logic count them. Full queue

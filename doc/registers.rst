@@ -44,7 +44,8 @@ Offset   Name              Type  Fields
                                  [1] ``CMD_FULL`` command FIFO full
 0x014    ``CMD``           WO    [2:0] ``OP`` (1 start, 2 stop, 3 abort, 4 reset,
                                  5 kick), [8] ``DIR`` (0 receive, 1 transmit),
-                                 [25:16] ``CHAN``
+                                 [25:16] ``CHAN``; another ``OP`` or a ``CHAN``
+                                 >= C answers ERR
 0x018    ``MAP_SWAP``      WO    [15:0] receive highways, [31:16] transmit highways:
                                  1 requests a swap at that highway's next frame
 0x01C    ``MAP_BUSY``      RO    [15:0] receive, [31:16] transmit: swap pending or
@@ -56,11 +57,11 @@ Offset   Name              Type  Fields
 0x028    ``MAP_WR_ERR``    RO    [15:0] shadow writes refused while busy (saturating,
                                  cleared by reset)
 0x030    ``EQ_BASE``       RW    [31:2] event queue address (4-byte aligned)
-0x034    ``EQ_SIZE``       RW    [3:0] log2 of entries, 4..15
+0x034    ``EQ_SIZE``       RW    [3:0] log2 of entries, 4..15 (reset 4)
 0x038    ``EQ_PROD``       RO    [15:0] producer count (free running)
 0x03C    ``EQ_CONS``       RW    [15:0] consumer count, written by software
-0x040    ``EQ_LOST``       RO    [15:0] events not written (queue or staging full,
-                                 or the write got ERR), saturating; reduced by N
+0x040    ``EQ_LOST``       RO    [15:0] events not written (queue full, or the
+                                 write got ERR), saturating; reduced by N
                                  when an OVERFLOW event carrying N is written
 0x044    ``IRQ_STATUS``    W1C   [0] ``EV`` coalesced events (a level, read-only:
                                  see below), [1] ``OVERFLOW``, [2] ``BUS_ERR``,

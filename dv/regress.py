@@ -26,6 +26,8 @@ UNITS = [
     ("unit_hwy_minimal", "tb_mdh_hwy", "dv/unit/hwy/tb.f", "minimal", [3]),
     ("unit_tsmap_linecard", "tb_mdh_tsmap", "dv/unit/tsmap/tb.f", "linecard", [1]),
     ("unit_tsmap_minimal", "tb_mdh_tsmap", "dv/unit/tsmap/tb.f", "minimal", [2]),
+    ("unit_regs_linecard", "tb_mdh_regs", "dv/unit/regs/tb.f", "linecard", [1, 2]),
+    ("unit_regs_minimal", "tb_mdh_regs", "dv/unit/regs/tb.f", "minimal", [3]),
 ]
 
 # Top-level cases run per configuration (the rest run with `--cases`).

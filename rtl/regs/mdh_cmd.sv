@@ -33,7 +33,7 @@ module mdh_cmd
   function automatic step_t plan(cmd_op_e op, logic dir, step_idx_t step);
     step_t p;
     p = '{tok: 1'b0, dma: 1'b0, dma_op: DmaStart, last: 1'b1};
-    unique case (op)
+    case (op)
       CmdStart: p = '{tok: 1'b1, dma: 1'b1, dma_op: DmaStart, last: 1'b1};
       CmdStop: begin
         if (!dir) begin
@@ -50,7 +50,7 @@ module mdh_cmd
         if (!dir) begin
           p = '{tok: 1'b1, dma: 1'b1, dma_op: DmaStop, last: 1'b1};
         end else begin
-          unique case (step)
+          case (step)
             2'd0: p = '{tok: 1'b0, dma: 1'b1, dma_op: DmaQuiesce, last: 1'b0};
             2'd1: p = '{tok: 1'b1, dma: 1'b0, dma_op: DmaQuiesce, last: 1'b0};
             default: p = '{tok: 1'b0, dma: 1'b1, dma_op: DmaAbort, last: 1'b1};
@@ -58,7 +58,7 @@ module mdh_cmd
         end
       end
       CmdReset: begin
-        unique case (step)
+        case (step)
           2'd0: p = '{tok: 1'b0, dma: 1'b1, dma_op: DmaQuiesce, last: 1'b0};
           2'd1: p = '{tok: 1'b1, dma: 1'b0, dma_op: DmaQuiesce, last: 1'b0};
           default: p = '{tok: 1'b0, dma: 1'b1, dma_op: DmaClear, last: 1'b1};

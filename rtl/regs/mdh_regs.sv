@@ -91,7 +91,7 @@ module mdh_regs
     cfg_eng[cfg_word[2]?BusTxCfg : BusRxCfg] = 1'b1;
     dec                                      = '0;
 
-    unique casez (wbs_adr_i[19:14])
+    casez (wbs_adr_i[19:14])
       // 0x00000 - 0x000FF: global registers.
       6'b00_0000: begin
         dec.glob = (wbs_adr_i[13:8] == '0);
@@ -119,7 +119,7 @@ module mdh_regs
       // 0x50000 - 0x53FFF: DMA status, read-only: RX_DSTAT, TX_DSTAT, TX_TAIL.
       6'b01_0100: begin
         dec.buses[BusDma] = 1'b1;
-        unique case (st_word)
+        case (st_word)
           2'd0: dec.addr_dma = 16'({2'b10, st_chan, 2'd0});
           2'd1: dec.addr_dma = 16'({2'b11, st_chan, 2'd0});
           default: dec.addr_dma = 16'({2'b11, st_chan, 2'd2});

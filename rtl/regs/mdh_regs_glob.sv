@@ -97,7 +97,7 @@ module mdh_regs_glob
   always_comb begin
     rdata_o = '0;
     err_o   = 1'b0;
-    unique case (word_i)
+    case (word_i)
       RegId: begin
         rdata_o = IdValue;
         err_o   = we_i;

@@ -54,7 +54,7 @@ module mdh_rx_frame
 
   function automatic logic [PoolAddrW-1:0] pool_addr(logic [UnitW-1:0] base,
                                                      logic [RegionWordW-1:0] w);
-    return PoolAddrW'({base, 2'b00}) + PoolAddrW'(w);
+    return PoolAddrW'(RegionWordW'({base, 2'b00}) + w);  // the sum wraps in the pool
   endfunction
 
   always_comb begin

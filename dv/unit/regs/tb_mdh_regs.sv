@@ -1,5 +1,5 @@
-// Build: verilator --binary --timing -j 8 --top-module tb_mdh_regs -Mdir build/regs_minimal -o simv rtl/cfg/mdh_cfg_minimal.sv rtl/mdh_pkg.sv rtl/if/*.sv rtl/regs/*.sv rtl/sva/mdh_regs_*.sv rtl/sva/mdh_cmd_*.sv rtl/sva/mdh_evq_*.sv dv/unit/regs/tb_regs_pkg.sv dv/unit/regs/tb_regs_[wcfe]*.sv dv/unit/regs/tb_mdh_regs.sv
-// Run:   build/regs_minimal/simv +seed=1   (line-card: the same with mdh_cfg_linecard.sv)
+// Build: verilator --binary --timing --timescale 1ns/1ps --assert -Wno-fatal -Wno-lint -Wno-style --top-module tb_mdh_regs --Mdir build/unit_regs -o simv -f rtl/mdh_minimal.f -f rtl/mdh_sva.f -f dv/unit/regs/tb.f
+// Run:   build/unit_regs/simv +seed=1   (line-card: rtl/mdh_linecard.f; checks mdh_regs, mdh_cmd, mdh_evq)
 `timescale 1ns / 1ps
 module tb_mdh_regs;
   import mdh_pkg::*;
@@ -122,24 +122,103 @@ module tb_mdh_regs;
     .stall_i(wbs_stall)
   );
 
-  tb_regs_win #(.Bus(BRxMap)) u_win_rx_map (.clk_i(clk), .rst_ni(rst_n), .bus(rx_map_bus));
-  tb_regs_win #(.Bus(BTxMap)) u_win_tx_map (.clk_i(clk), .rst_ni(rst_n), .bus(tx_map_bus));
-  tb_regs_win #(.Bus(BRxCfg)) u_win_rx_cfg (.clk_i(clk), .rst_ni(rst_n), .bus(rx_cfg_bus));
-  tb_regs_win #(.Bus(BTxCfg)) u_win_tx_cfg (.clk_i(clk), .rst_ni(rst_n), .bus(tx_cfg_bus));
-  tb_regs_win #(.Bus(BDma)) u_win_dma (.clk_i(clk), .rst_ni(rst_n), .bus(dma_bus));
+  tb_regs_win #(
+    .Bus(BRxMap)
+  ) u_win_rx_map (
+    .clk_i(clk),
+    .rst_ni(rst_n),
+    .bus(rx_map_bus)
+  );
+  tb_regs_win #(
+    .Bus(BTxMap)
+  ) u_win_tx_map (
+    .clk_i(clk),
+    .rst_ni(rst_n),
+    .bus(tx_map_bus)
+  );
+  tb_regs_win #(
+    .Bus(BRxCfg)
+  ) u_win_rx_cfg (
+    .clk_i(clk),
+    .rst_ni(rst_n),
+    .bus(rx_cfg_bus)
+  );
+  tb_regs_win #(
+    .Bus(BTxCfg)
+  ) u_win_tx_cfg (
+    .clk_i(clk),
+    .rst_ni(rst_n),
+    .bus(tx_cfg_bus)
+  );
+  tb_regs_win #(
+    .Bus(BDma)
+  ) u_win_dma (
+    .clk_i(clk),
+    .rst_ni(rst_n),
+    .bus(dma_bus)
+  );
 
-  tb_regs_cpl #(.data_t(cmd_t)) u_rx_eng (.clk_i(clk), .rst_ni(rst_n), .in(rx_tok), .out(rx_tok_done));
-  tb_regs_cpl #(.data_t(cmd_t)) u_tx_eng (.clk_i(clk), .rst_ni(rst_n), .in(tx_tok), .out(tx_tok_done));
-  tb_regs_cpl #(.data_t(dma_cmd_t)) u_dma (.clk_i(clk), .rst_ni(rst_n), .in(dma_cmd), .out(dma_done));
+  tb_regs_cpl #(
+    .data_t(cmd_t)
+  ) u_rx_eng (
+    .clk_i(clk),
+    .rst_ni(rst_n),
+    .in(rx_tok),
+    .out(rx_tok_done)
+  );
+  tb_regs_cpl #(
+    .data_t(cmd_t)
+  ) u_tx_eng (
+    .clk_i(clk),
+    .rst_ni(rst_n),
+    .in(tx_tok),
+    .out(tx_tok_done)
+  );
+  tb_regs_cpl #(
+    .data_t(dma_cmd_t)
+  ) u_dma (
+    .clk_i(clk),
+    .rst_ni(rst_n),
+    .in(dma_cmd),
+    .out(dma_done)
+  );
 
-  tb_regs_fence u_fence (.clk_i(clk), .rst_ni(rst_n), .wr(ev_wr));
+  tb_regs_fence u_fence (
+    .clk_i(clk),
+    .rst_ni(rst_n),
+    .wr(ev_wr)
+  );
 
-  tb_regs_evsrc u_src0 (.clk_i(clk), .rst_ni(rst_n), .ev(ev_src[0]));
-  tb_regs_evsrc u_src1 (.clk_i(clk), .rst_ni(rst_n), .ev(ev_src[1]));
-  tb_regs_evsrc u_src2 (.clk_i(clk), .rst_ni(rst_n), .ev(ev_src[2]));
-  tb_regs_evsrc u_src3 (.clk_i(clk), .rst_ni(rst_n), .ev(ev_src[3]));
-  tb_regs_evsrc u_src4 (.clk_i(clk), .rst_ni(rst_n), .ev(ev_src[4]));
-  tb_regs_evsrc u_src5 (.clk_i(clk), .rst_ni(rst_n), .ev(ev_src[5]));
+  tb_regs_evsrc u_src0 (
+    .clk_i(clk),
+    .rst_ni(rst_n),
+    .ev(ev_src[0])
+  );
+  tb_regs_evsrc u_src1 (
+    .clk_i(clk),
+    .rst_ni(rst_n),
+    .ev(ev_src[1])
+  );
+  tb_regs_evsrc u_src2 (
+    .clk_i(clk),
+    .rst_ni(rst_n),
+    .ev(ev_src[2])
+  );
+  tb_regs_evsrc u_src3 (
+    .clk_i(clk),
+    .rst_ni(rst_n),
+    .ev(ev_src[3])
+  );
+  tb_regs_evsrc u_src4 (
+    .clk_i(clk),
+    .rst_ni(rst_n),
+    .ev(ev_src[4])
+  );
+  tb_regs_evsrc u_src5 (
+    .clk_i(clk),
+    .rst_ni(rst_n),
+    .ev(ev_src[5])
+  );
 
   task automatic send_ev(int src, event_t e);
     case (src)
@@ -173,7 +252,8 @@ module tb_mdh_regs;
   task automatic expect_rd(bit [19:0] adr, bit [31:0] exp, bit [31:0] mask, string what);
     bit [31:0] d;
     rd(adr, d);
-    if ((d & mask) != (exp & mask)) fail($sformatf("%s: read 0x%08x, expected 0x%08x", what, d, exp));
+    if ((d & mask) != (exp & mask))
+      fail($sformatf("%s: read 0x%08x, expected 0x%08x", what, d, exp));
   endtask
 
   ////// Swap pulse counters //////
@@ -227,7 +307,8 @@ module tb_mdh_regs;
       s0 = -1;
       for (int s = 0; s < c_plan[id].n; s++) begin
         if (s0 < 0 && (is_dma ? (c_plan[id].dma[s] != 0 && !c_dma_iss[id][s])
-                              : (c_plan[id].tok[s] && !c_tok_iss[id][s]))) s0 = s;
+                              : (c_plan[id].tok[s] && !c_tok_iss[id][s])))
+          s0 = s;
       end
       if (s0 < 0) continue;
       pre = 1;
@@ -246,18 +327,55 @@ module tb_mdh_regs;
     for (int k = 0; k < chq[key].size(); k++) begin
       int id;
       id = chq[key][k];
-      $display("  id %0d op %0d take %0d cancel %0d opt %0d tok_iss %b tok_cpl %b dma_iss %b dma_cpl %b",
-               id, c_op[id], c_take_t[id], c_cancel[id], c_opt[id], c_tok_iss[id], c_tok_cpl[id],
-               c_dma_iss[id], c_dma_cpl[id]);
+      $display(
+          "  id %0d op %0d take %0d cancel %0d opt %0d tok_iss %b tok_cpl %b dma_iss %b dma_cpl %b",
+          id, c_op[id], c_take_t[id], c_cancel[id], c_opt[id], c_tok_iss[id], c_tok_cpl[id],
+          c_dma_iss[id], c_dma_cpl[id]);
     end
   endfunction
+
+  int trace_key = -1;
+  initial void'($value$plusargs("trace_key=%d", trace_key));
+  always @(posedge clk) begin
+    if (rst_n && trace_key >= 0) begin
+      if (rx_tok.valid && rx_tok.ready && ckey(
+              rx_tok.data.dir, int'(rx_tok.data.chan)
+          ) == trace_key)
+        $display("T@%0d rx_tok op %0d", cycle, rx_tok.data.op);
+      if (tx_tok.valid && tx_tok.ready && ckey(
+              tx_tok.data.dir, int'(tx_tok.data.chan)
+          ) == trace_key)
+        $display("T@%0d tx_tok op %0d", cycle, tx_tok.data.op);
+      if (dma_cmd.valid && dma_cmd.ready && ckey(
+              dma_cmd.data.dir, int'(dma_cmd.data.chan)
+          ) == trace_key)
+        $display("T@%0d dma op %0d", cycle, dma_cmd.data.op);
+      if (rx_tok_done.valid && ckey(rx_tok_done.data.dir, int'(rx_tok_done.data.chan)) == trace_key)
+        $display("T@%0d rx_done op %0d", cycle, rx_tok_done.data.op);
+      if (tx_tok_done.valid && ckey(tx_tok_done.data.dir, int'(tx_tok_done.data.chan)) == trace_key)
+        $display("T@%0d tx_done op %0d", cycle, tx_tok_done.data.op);
+      if (dma_done.valid && ckey(dma_done.data.dir, int'(dma_done.data.chan)) == trace_key)
+        $display("T@%0d dma_done op %0d", cycle, dma_done.data.op);
+      if (ev_cmd.valid && ev_cmd.ready && ckey(
+              ev_cmd.data.dir, int'(ev_cmd.data.chan)
+          ) == trace_key)
+        $display("T@%0d CMD_DONE op %0d", cycle, ev_cmd.data.info);
+      if (cmd_in.valid && cmd_in.ready && ckey(
+              cmd_in.data.dir, int'(cmd_in.data.chan)
+          ) == trace_key)
+        $display("T@%0d take op %0d id %0d", cycle, cmd_in.data.op, n_cmd);
+    end
+  end
 
   always @(posedge clk) begin
     if (rst_n) begin
       // Leftovers: the item in an output register when a reset was taken may still go out.
       if (lo_arm_key >= 0) begin
-        if (lo_arm_key[10] ? tx_tok.valid && ckey(tx_tok.data.dir, int'(tx_tok.data.chan)) == lo_arm_key
-                           : rx_tok.valid && ckey(rx_tok.data.dir, int'(rx_tok.data.chan)) == lo_arm_key)
+        if (lo_arm_key[10] ? tx_tok.valid && ckey(
+                tx_tok.data.dir, int'(tx_tok.data.chan)
+            ) == lo_arm_key : rx_tok.valid && ckey(
+                rx_tok.data.dir, int'(rx_tok.data.chan)
+            ) == lo_arm_key)
           lo_tok_perm[lo_arm_key] = 1;
         if (dma_cmd.valid && ckey(dma_cmd.data.dir, int'(dma_cmd.data.chan)) == lo_arm_key)
           lo_dma_perm[lo_arm_key] = 1;
@@ -265,7 +383,7 @@ module tb_mdh_regs;
       end
       // Issued items.
       for (int d = 0; d < 2; d++) begin
-        bit v;
+        bit   v;
         cmd_t t;
         v = (d == 1) ? (tx_tok.valid && tx_tok.ready) : (rx_tok.valid && rx_tok.ready);
         t = (d == 1) ? tx_tok.data : rx_tok.data;
@@ -278,8 +396,7 @@ module tb_mdh_regs;
           if (it < 0) begin
             fail($sformatf("unexpected token op %0d dir %0d chan %0d", t.op, t.dir, t.chan));
             dump_key(key);
-          end
-          else begin
+          end else begin
             c_tok_iss[it/4][it%4] = 1;
             tokf[key].push_back(it);
           end
@@ -290,8 +407,13 @@ module tb_mdh_regs;
         key = ckey(dma_cmd.data.dir, int'(dma_cmd.data.chan));
         it = attribute(1, key, int'(dma_cmd.data.op), lo_dma_perm[key]);
         lo_dma_perm[key] = 0;
-        if (it < 0) fail($sformatf("unexpected DMA op %0d dir %0d chan %0d", dma_cmd.data.op,
-                                   dma_cmd.data.dir, dma_cmd.data.chan));
+        if (it < 0)
+          fail($sformatf(
+               "unexpected DMA op %0d dir %0d chan %0d",
+               dma_cmd.data.op,
+               dma_cmd.data.dir,
+               dma_cmd.data.chan
+               ));
         else begin
           c_dma_iss[it/4][it%4] = 1;
           dmaf[key].push_back(it);
@@ -305,14 +427,26 @@ module tb_mdh_regs;
         key = ckey(e.dir, int'(e.chan));
         found = -1;
         if (e.ev_type != EvCmdDone || e.fenced || e.info[15:3] != 0) fail("malformed CMD_DONE");
-        foreach (chq[key][k]) begin
-          int id;
-          id = chq[key][k];
-          if (found < 0 && !c_posted[id] && !c_cancel[id] && int'(c_op[id]) == int'(e.info[2:0])
-              && all_done(id)) found = k;
+        // The oldest finished command of that op; one that a reset may have ended
+        // (optional) only when no other is finished.
+        for (int pass = 0; pass < 2; pass++) begin
+          for (int k = 0; k < chq[key].size(); k++) begin
+            int id;
+            id = chq[key][k];
+            if (found < 0 && !c_posted[id] && !c_cancel[id] && int'(c_op[id]) == int'(e.info[2:0])
+                && all_done(
+                    id
+                ) && (c_opt[id] == (pass == 1)))
+              found = k;
+          end
         end
-        if (found < 0) fail($sformatf("CMD_DONE op %0d dir %0d chan %0d without a finished command",
-                                      e.info[2:0], e.dir, e.chan));
+        if (found < 0)
+          fail($sformatf(
+               "CMD_DONE op %0d dir %0d chan %0d without a finished command",
+               e.info[2:0],
+               e.dir,
+               e.chan
+               ));
         else begin
           c_posted[chq[key][found]] = 1;
           c_post_t[chq[key][found]] = cycle;
@@ -338,7 +472,8 @@ module tb_mdh_regs;
             key = ckey(dma_done.data.dir, int'(dma_done.data.chan));
             op  = int'(dma_done.data.op);
           end
-          if ((u < 2 ? tokf[key].size() : dmaf[key].size()) == 0) fail("completion without an item");
+          if ((u < 2 ? tokf[key].size() : dmaf[key].size()) == 0)
+            fail("completion without an item");
           else begin
             it = (u < 2) ? tokf[key].pop_front() : dmaf[key].pop_front();
             if (u < 2) c_tok_cpl[it/4][it%4] = 1;
@@ -383,11 +518,12 @@ module tb_mdh_regs;
     logic [31:0] addr;
     logic [31:0] data;
   } prec_t;
-  event_t srcq[7][$];
-  prec_t pushq[$];
+  event_t srcq [7] [$];
+  prec_t  pushq[$];
   int ev_acc = 0, ev_written = 0, ev_dropped = 0, ev_holes = 0, ovf_sub = 0, ovf_events = 0;
   int k_live = 0;
   bit next_push_stale = 0;
+  bit ovf_due = 0;
   bit loa_expect = 0;
   bit [15:0] last_ovf_n;
   int hole_addr[bit [31:0]];
@@ -427,8 +563,8 @@ module tb_mdh_regs;
         sz = int'(evq_regs.eq_size);
         if (!r.stale) begin
           exp_addr = {evq_regs.eq_base, 2'b00} + 32'(4 * (k_live % (1 << sz)));
-          if (ev_wr.addr != exp_addr) fail($sformatf("event %0d at 0x%08x, expected 0x%08x", k_live,
-                                                     ev_wr.addr, exp_addr));
+          if (ev_wr.addr != exp_addr)
+            fail($sformatf("event %0d at 0x%08x, expected 0x%08x", k_live, ev_wr.addr, exp_addr));
           if (ev_wr.data[31] != (((k_live >> sz) & 1) == 0))
             fail($sformatf("event %0d PHASE %0d", k_live, ev_wr.data[31]));
           k_live++;
@@ -438,20 +574,24 @@ module tb_mdh_regs;
         e.dir = ev_wr.data[26];
         e.chan = ev_wr.data[25:16];
         e.info = ev_wr.data[15:0];
+        // After a drop the writer is empty, so the next entry must be the OVERFLOW report.
+        if (ovf_due && !r.ovf) fail("entry written before the OVERFLOW report");
+        if (r.ovf) ovf_due = 0;
         if (r.ovf) begin
           ovf_events++;
           last_ovf_n = r.n;
           if (ev_wr.dep_valid) fail("OVERFLOW entry fenced");
           if (r.n == 0) fail("OVERFLOW entry with N = 0");
         end else begin
-          src = (e.ev_type == EvCmdDone) ? 6 : int'(e.chan[9:7]);
+          src   = (e.ev_type == EvCmdDone) ? 6 : int'(e.chan[9:7]);
           found = -1;
           foreach (srcq[src][k]) begin
             event_t s;
             s = srcq[src][k];
             if (found < 0 && s.ev_type == e.ev_type && s.dir == e.dir && s.chan == e.chan
                 && s.info == e.info && s.fenced == ev_wr.dep_valid
-                && (!s.fenced || s.fence_tag == ev_wr.dep_tag)) found = k;
+                && (!s.fenced || s.fence_tag == ev_wr.dep_tag))
+              found = k;
           end
           if (found < 0) fail($sformatf("event entry 0x%08x from no source", ev_wr.data));
           else begin
@@ -462,6 +602,7 @@ module tb_mdh_regs;
         end
         pushq.push_back(r);
       end
+      if (u_evq.ev_drop) ovf_due = 1;  // the unit's drop strobe, observed only
       // Reconfiguration: indices restart; writes in flight belong to the old queue.
       if (evq_regs.eq_cfg_wr) begin
         for (int i = 0; i < pushq.size(); i++) pushq[i].stale = 1;
@@ -473,14 +614,33 @@ module tb_mdh_regs;
         bit v;
         event_t e;
         case (i)
-          0: begin v = ev_src[0].valid && ev_src[0].ready; e = ev_src[0].data; end
-          1: begin v = ev_src[1].valid && ev_src[1].ready; e = ev_src[1].data; end
-          2: begin v = ev_src[2].valid && ev_src[2].ready; e = ev_src[2].data; end
-          3: begin v = ev_src[3].valid && ev_src[3].ready; e = ev_src[3].data; end
-          4: begin v = ev_src[4].valid && ev_src[4].ready; e = ev_src[4].data; end
-          default: begin v = ev_src[5].valid && ev_src[5].ready; e = ev_src[5].data; end
+          0: begin
+            v = ev_src[0].valid && ev_src[0].ready;
+            e = ev_src[0].data;
+          end
+          1: begin
+            v = ev_src[1].valid && ev_src[1].ready;
+            e = ev_src[1].data;
+          end
+          2: begin
+            v = ev_src[2].valid && ev_src[2].ready;
+            e = ev_src[2].data;
+          end
+          3: begin
+            v = ev_src[3].valid && ev_src[3].ready;
+            e = ev_src[3].data;
+          end
+          4: begin
+            v = ev_src[4].valid && ev_src[4].ready;
+            e = ev_src[4].data;
+          end
+          default: begin
+            v = ev_src[5].valid && ev_src[5].ready;
+            e = ev_src[5].data;
+          end
         endcase
         if (v) begin
+          src_acc[i]++;
           srcq[i].push_back(e);
           ev_acc++;
           if (e.ev_type == EvLoa && e.info[0]) loa_expect = 1;
@@ -504,8 +664,17 @@ module tb_mdh_regs;
   int ev_seq[6];
   function automatic event_t mk_ev(int src, bit loa = 0);
     event_t e;
-    ev_type_e types[9] = '{EvFrameDone, EvRingEmpty, EvUnderrun, EvLost, EvBusErr, EvMapSwapped,
-                           EvLoa, EvClkLoss, EvTxfUfl};
+    ev_type_e types[9] = '{
+        EvFrameDone,
+        EvRingEmpty,
+        EvUnderrun,
+        EvLost,
+        EvBusErr,
+        EvMapSwapped,
+        EvLoa,
+        EvClkLoss,
+        EvTxfUfl
+    };
     e.ev_type = loa ? EvLoa : types[$urandom_range(8)];
     e.dir = 1'($urandom_range(1));
     e.chan = {3'(src), 7'(ev_seq[src])};
@@ -523,7 +692,8 @@ module tb_mdh_regs;
       @(posedge clk);
       if (src_backlog() == 0 && !ev_wr.valid && u_fence.n_done == u_fence.n_acc
           && !(|{ev_src[0].valid, ev_src[1].valid, ev_src[2].valid, ev_src[3].valid,
-                 ev_src[4].valid, ev_src[5].valid, ev_cmd.valid})) quiet++;
+                 ev_src[4].valid, ev_src[5].valid, ev_cmd.valid}))
+        quiet++;
       else quiet = 0;
     end
   endtask
@@ -552,6 +722,24 @@ module tb_mdh_regs;
     expect_rd(20'h00010, 32'h0, 32'h3, "STATUS after the sweep");
   endtask
 
+  ////// Test: the host drops CYC with window accesses outstanding //////
+  task automatic test_cyc_abort();
+    int ab0;
+    u_wb.wait_idle();
+    ab0 = u_wb.n_aborted;
+    u_win_rx_map.lat_max = 40;
+    for (int i = 0; i < 3; i++) u_wb.post(1'b0, 20'h10000 + 20'(4 * i), '0, 4'hF);
+    while (u_wb.n_acc < u_wb.n_posted) @(posedge clk);
+    u_wb.abort_req = 1;
+    while (u_wb.abort_req) @(posedge clk);
+    if (u_wb.n_aborted == ab0) fail("CYC abort: nothing was outstanding");
+    repeat (80) @(posedge clk);
+    u_win_rx_map.lat_max = 6;
+    expect_rd(20'h00000, 32'h4D444843, '1, "ID after an abandoned cycle");
+    if (u_wb.n_stray != 0) fail($sformatf("%0d responses after CYC was dropped", u_wb.n_stray));
+    $display("cyc_abort: %0d requests abandoned", u_wb.n_aborted - ab0);
+  endtask
+
   ////// Test: random pipelined accesses to every register and window //////
   bit m_enable;
   bit [29:0] m_base;
@@ -567,29 +755,88 @@ module tb_mdh_regs;
     rdat = 0;
     mask = '1;
     case (word)
-      'h00: begin rdat = 32'h4D444843; err = we; end
-      'h01: begin rdat = 32'h00000100; err = we; end
-      'h02: begin rdat = {16'(C), 8'(S / 4), 8'(H)}; err = we; end
-      'h03: begin if (we) m_enable = d[0]; rdat = 32'(m_enable); end
-      'h04: begin rdat = 0; err = we; end
+      'h00: begin
+        rdat = 32'h4D444843;
+        err  = we;
+      end
+      'h01: begin
+        rdat = 32'h00000100;
+        err  = we;
+      end
+      'h02: begin
+        rdat = {16'(C), 8'(S / 4), 8'(H)};
+        err  = we;
+      end
+      'h03: begin
+        if (we) m_enable = d[0];
+        rdat = 32'(m_enable);
+      end
+      'h04: begin
+        rdat = 0;
+        err  = we;
+      end
       'h05: rdat = 0;
-      'h06: if (we) for (int h = 0; h < H; h++) begin
+      'h06:
+      if (we)
+        for (int h = 0; h < H; h++) begin
           if (d[h] == 1'b1) m_swap_rx[h]++;
           if (d[16+h] == 1'b1) m_swap_tx[h]++;
         end
-      'h07: begin rdat = {16'(tx_map_busy), 16'(rx_map_busy)}; err = we; end
-      'h08: begin rdat = {16'(clk_ok), 16'(aligned)}; err = we; end
+      'h07: begin
+        rdat = {16'(tx_map_busy), 16'(rx_map_busy)};
+        err  = we;
+      end
+      'h08: begin
+        rdat = {16'(clk_ok), 16'(aligned)};
+        err  = we;
+      end
       'h09: rdat = 0;
-      'h0A: begin err = we; mask = 0; end
-      'h0C: begin if (we) begin m_base = d[31:2]; m_cons = 0; end rdat = {m_base, 2'b00}; end
-      'h0D: begin if (we) begin m_size = d[3:0]; m_cons = 0; end rdat = 32'(m_size); end
-      'h0E: begin rdat = 0; err = we; end
-      'h0F: begin if (we) m_cons = d[15:0]; rdat = 32'(m_cons); end
-      'h10: begin rdat = 0; err = we; end
-      'h11: begin rdat = 0; mask = 32'hE; end
-      'h12: begin if (we) m_irq_en = d[3:0]; rdat = 32'(m_irq_en); end
-      'h13: begin if (we) m_cc = d[15:0]; rdat = 32'(m_cc); end
-      'h14: begin if (we) m_ct = d[15:0]; rdat = 32'(m_ct); end
+      'h0A: begin
+        err  = we;
+        mask = 0;
+      end
+      'h0C: begin
+        if (we) begin
+          m_base = d[31:2];
+          m_cons = 0;
+        end
+        rdat = {m_base, 2'b00};
+      end
+      'h0D: begin
+        if (we) begin
+          m_size = d[3:0];
+          m_cons = 0;
+        end
+        rdat = 32'(m_size);
+      end
+      'h0E: begin
+        rdat = 0;
+        err  = we;
+      end
+      'h0F: begin
+        if (we) m_cons = d[15:0];
+        rdat = 32'(m_cons);
+      end
+      'h10: begin
+        rdat = 0;
+        err  = we;
+      end
+      'h11: begin
+        rdat = 0;
+        mask = 32'hE;
+      end
+      'h12: begin
+        if (we) m_irq_en = d[3:0];
+        rdat = 32'(m_irq_en);
+      end
+      'h13: begin
+        if (we) m_cc = d[15:0];
+        rdat = 32'(m_cc);
+      end
+      'h14: begin
+        if (we) m_ct = d[15:0];
+        rdat = 32'(m_ct);
+      end
       default: err = 1;
     endcase
     if (we) rdat = 0;
@@ -603,15 +850,23 @@ module tb_mdh_regs;
     if (r < 35) a = 20'(4 * $urandom_range(63));
     else if (r < 65) begin
       if ($urandom_range(99) < 85)
-        off = ($urandom_range(1) << idxw) | ($urandom_range(H - 1) << log2i(S)) | $urandom_range(S - 1);
+        off = ($urandom_range(
+            1
+        ) << idxw) | ($urandom_range(
+            H - 1
+        ) << log2i(
+            S
+        )) | $urandom_range(
+            S - 1
+        );
       else off = $urandom_range(4095);
       a = ((r < 50) ? 20'h10000 : 20'h14000) + 20'(4 * off);
     end else if (r < 85) begin
       ch = ($urandom_range(99) < 90) ? $urandom_range(C - 1) : $urandom_range(1023);
-      a = 20'h40000 + 20'(32 * ch + 4 * $urandom_range(7));
+      a  = 20'h40000 + 20'(32 * ch + 4 * $urandom_range(7));
     end else if (r < 96) begin
       ch = ($urandom_range(99) < 90) ? $urandom_range(C - 1) : $urandom_range(1023);
-      a = 20'h50000 + 20'(16 * ch + 4 * $urandom_range(3));
+      a  = 20'h50000 + 20'(16 * ch + 4 * $urandom_range(3));
     end else begin
       a = 20'($urandom);  // anywhere: mostly unmapped
     end
@@ -626,8 +881,8 @@ module tb_mdh_regs;
       logic [19:0] adr;
       logic we;
     } exp_t;
-    exp_t expq[$];
-    int base;
+    exp_t expq [$];
+    int   base;
     u_wb.wait_idle();
     base = u_wb.rspq.size();
     m_base = '0;
@@ -645,8 +900,8 @@ module tb_mdh_regs;
       bit err;
       acc_t a;
       adr = rand_adr();
-      we = 1'($urandom_range(1));
-      d = $urandom;
+      we  = 1'($urandom_range(1));
+      d   = $urandom;
       sel = ($urandom_range(99) < 4) ? 4'($urandom_range(14)) : 4'hF;
       if (adr < 20'h100 && adr[7:2] == 6'h05) we = 0;  // commands have their own test
       a = decode(adr, we, sel);
@@ -657,16 +912,16 @@ module tb_mdh_regs;
       else if (a.glob) glob_model(we, a.word, d, err, rdat, mask);
       else if (we) begin
         int k0, k1;
-        k0 = a.bus0 * 65536 + a.addr0;
-        k1 = a.bus1 * 65536 + a.addr1;
+        k0  = a.bus0 * 65536 + a.addr0;
+        k1  = a.bus1 * 65536 + a.addr1;
         err = win_err(a.bus0, a.addr0) || (a.nbus == 2 && win_err(a.bus1, a.addr1));
         if (!win_err(a.bus0, a.addr0)) wref[k0] = d;
         else if (a.bus0 <= BTxMap) m_map_wr_err++;
         if (a.nbus == 2 && !win_err(a.bus1, a.addr1)) wref[k1] = d;
       end else begin
         int k0;
-        k0 = a.bus0 * 65536 + a.addr0;
-        err = win_err(a.bus0, a.addr0);
+        k0   = a.bus0 * 65536 + a.addr0;
+        err  = win_err(a.bus0, a.addr0);
         rdat = err ? 0 : (wref.exists(k0) ? wref[k0] : win_default(a.bus0, a.addr0));
       end
       if (err) rdat = 0;
@@ -678,11 +933,23 @@ module tb_mdh_regs;
       exp_t x;
       x = expq[i];
       if (u_wb.rspq[base+i].err != x.err)
-        fail($sformatf("access %0d (%s 0x%05x): ERR %0d, expected %0d", i, x.we ? "wr" : "rd", x.adr,
-                       u_wb.rspq[base+i].err, x.err));
+        fail($sformatf(
+             "access %0d (%s 0x%05x): ERR %0d, expected %0d",
+             i,
+             x.we ? "wr" : "rd",
+             x.adr,
+             u_wb.rspq[base+i].err,
+             x.err
+             ));
       else if ((u_wb.rspq[base+i].dat & x.mask) != (x.dat & x.mask))
-        fail($sformatf("access %0d (%s 0x%05x): data 0x%08x, expected 0x%08x", i, x.we ? "wr" : "rd",
-                       x.adr, u_wb.rspq[base+i].dat, x.dat));
+        fail($sformatf(
+             "access %0d (%s 0x%05x): data 0x%08x, expected 0x%08x",
+             i,
+             x.we ? "wr" : "rd",
+             x.adr,
+             u_wb.rspq[base+i].dat,
+             x.dat
+             ));
     end
     // Window contents: exactly the words written, at the addresses of the register map.
     begin
@@ -691,27 +958,35 @@ module tb_mdh_regs;
       foreach (wref[k]) begin
         bit [31:0] got;
         int b, ad;
-        b = k / 65536;
+        b  = k / 65536;
         ad = k % 65536;
         cnt[b]++;
         case (b)
-          BRxMap: got = u_win_rx_map.mem.exists(ad) ? u_win_rx_map.mem[ad] : 32'hDEAD;
-          BTxMap: got = u_win_tx_map.mem.exists(ad) ? u_win_tx_map.mem[ad] : 32'hDEAD;
-          BRxCfg: got = u_win_rx_cfg.mem.exists(ad) ? u_win_rx_cfg.mem[ad] : 32'hDEAD;
-          BTxCfg: got = u_win_tx_cfg.mem.exists(ad) ? u_win_tx_cfg.mem[ad] : 32'hDEAD;
+          BRxMap:  got = u_win_rx_map.mem.exists(ad) ? u_win_rx_map.mem[ad] : 32'hDEAD;
+          BTxMap:  got = u_win_tx_map.mem.exists(ad) ? u_win_tx_map.mem[ad] : 32'hDEAD;
+          BRxCfg:  got = u_win_rx_cfg.mem.exists(ad) ? u_win_rx_cfg.mem[ad] : 32'hDEAD;
+          BTxCfg:  got = u_win_tx_cfg.mem.exists(ad) ? u_win_tx_cfg.mem[ad] : 32'hDEAD;
           default: got = u_win_dma.mem.exists(ad) ? u_win_dma.mem[ad] : 32'hDEAD;
         endcase
-        if (got != wref[k]) fail($sformatf("window %0d word 0x%04x holds 0x%08x, expected 0x%08x", b,
-                                           ad, got, wref[k]));
+        if (got != wref[k])
+          fail($sformatf("window %0d word 0x%04x holds 0x%08x, expected 0x%08x", b, ad, got, wref[k]
+               ));
       end
       if (cnt[0] != u_win_rx_map.mem.size() || cnt[1] != u_win_tx_map.mem.size()
           || cnt[2] != u_win_rx_cfg.mem.size() || cnt[3] != u_win_tx_cfg.mem.size()
-          || cnt[4] != u_win_dma.mem.size()) fail("a window holds words never written there");
+          || cnt[4] != u_win_dma.mem.size())
+        fail("a window holds words never written there");
     end
     for (int h = 0; h < H; h++) begin
       if (swap_cnt_rx[h] != m_swap_rx[h] || swap_cnt_tx[h] != m_swap_tx[h])
-        fail($sformatf("MAP_SWAP pulses on highway %0d: %0d/%0d, expected %0d/%0d", h,
-                       swap_cnt_rx[h], swap_cnt_tx[h], m_swap_rx[h], m_swap_tx[h]));
+        fail($sformatf(
+             "MAP_SWAP pulses on highway %0d: %0d/%0d, expected %0d/%0d",
+             h,
+             swap_cnt_rx[h],
+             swap_cnt_tx[h],
+             m_swap_rx[h],
+             m_swap_tx[h]
+             ));
     end
     expect_rd(20'h00028, 32'(m_map_wr_err), '1, "MAP_WR_ERR");
     if (enable != m_enable) fail("CTRL.ENABLE output");
@@ -731,10 +1006,10 @@ module tb_mdh_regs;
     expect_rd(20'h0001C, {16'(tx_map_busy), 16'(rx_map_busy)}, '1, "MAP_BUSY");
     expect_rd(20'h00020, {16'(clk_ok), 16'(aligned)}, '1, "HWY_STATUS");
     @(posedge clk);
-    fp_err <= H'(2);
+    fp_err  <= H'(2);
     txf_ufl <= H'(1);
     @(posedge clk);
-    fp_err <= '0;
+    fp_err  <= '0;
     txf_ufl <= '0;
     expect_rd(20'h00024, 32'h0001_0002, '1, "HWY_ERR set");
     wr(20'h00024, 32'h0000_0002);
@@ -753,7 +1028,8 @@ module tb_mdh_regs;
     u_wb.wait_idle();
     foreach (exp_err[i]) begin
       if (u_wb.rspq[base+i].err != exp_err[i])
-        fail($sformatf("CMD write %0d: ERR %0d, expected %0d", i, u_wb.rspq[base+i].err, exp_err[i]));
+        fail($sformatf("CMD write %0d: ERR %0d, expected %0d", i, u_wb.rspq[base+i].err, exp_err[i]
+             ));
     end
   endtask
 
@@ -764,11 +1040,33 @@ module tb_mdh_regs;
       bit busy;
       @(posedge clk);
       t++;
-      busy = (u_wb.n_rsp != u_wb.n_posted) || cmd_in.valid;
+      busy = (u_wb.n_rsp + u_wb.n_aborted < u_wb.n_posted) || cmd_in.valid;
       for (int i = 0; i < n_cmd; i++) if (!c_posted[i] && !c_cancel[i] && !c_opt[i]) busy = 1;
       if (!busy) break;
     end
-    if (t >= limit) fail("commands did not finish");
+    if (t >= limit) begin
+      fail("commands did not finish");
+      for (int i = 0; i < n_cmd; i++)
+      if (!c_posted[i] && !c_cancel[i] && !c_opt[i]) begin
+        $display("  open: id %0d op %0d dir %0d chan %0d taken @%0d", i, c_op[i], c_dir[i],
+                 c_chan[i], c_take_t[i]);
+        dump_key(ckey(c_dir[i], c_chan[i]));
+      end
+      $display(
+          "  DUT table valid %b zombie %b tok_todo %b tok_pend %b dma_todo %b dma_pend %b ev %b",
+          u_cmd.valid_q, u_cmd.zombie_q, u_cmd.tok_todo_q, u_cmd.tok_pend_q, u_cmd.dma_todo_q,
+          u_cmd.dma_pend_q, u_cmd.ev_todo_q);
+      for (int i = 0; i < 8; i++)
+      $display(
+          "  ent %0d op %0d dir %0d chan %0d step %0d wait %b",
+          i,
+          u_cmd.ent_cmd_q[i].op,
+          u_cmd.ent_cmd_q[i].dir,
+          u_cmd.ent_cmd_q[i].chan,
+          u_cmd.step_q[i],
+          u_cmd.wait_q[i]
+      );
+    end
   endtask
 
   task automatic test_cmd_random(int n);
@@ -776,7 +1074,7 @@ module tb_mdh_regs;
     int base, chans[3], first;
     chans = '{0, 1, C - 1};
     u_wb.wait_idle();
-    base = u_wb.rspq.size();
+    base  = u_wb.rspq.size();
     first = n_cmd;
     for (int i = 0; i < n; i++) begin
       int r;
@@ -785,8 +1083,9 @@ module tb_mdh_regs;
       if (r < 3) begin
         // Not a command: ERR, nothing executed.
         bit [31:0] d;
-        d = (C < 1024 && $urandom_range(1) == 1) ? {6'b0, 10'(C + $urandom_range(1023 - C)), 16'h0001}
-                                            : 32'(($urandom_range(1) == 1 ? 6 : 0) + $urandom_range(1));
+        d = (C < 1024 && $urandom_range(1) == 1) ?
+            {6'b0, 10'(C + $urandom_range(1023 - C)), 16'h0001} :
+            32'(($urandom_range(1) == 1 ? 6 : 0) + $urandom_range(1));
         if (d[2:0] == 3'd1 && int'(d[25:16]) < C) d[2:0] = 3'd7;
         u_wb.post(1'b1, 20'h00014, d, 4'hF);
         exp_err.push_back(1);
@@ -802,7 +1101,7 @@ module tb_mdh_regs;
     begin
       int cancelled, optional;
       cancelled = 0;
-      optional = 0;
+      optional  = 0;
       for (int i = first; i < n_cmd; i++) begin
         if (c_cancel[i]) cancelled++;
         if (c_opt[i]) optional++;
@@ -810,8 +1109,8 @@ module tb_mdh_regs;
       $display("cmd_random: %0d commands, %0d CMD_DONE, %0d ended by a reset", n_cmd - first,
                n_cmd_done, cancelled + optional);
     end
-    for (int k = 0; k < 2048; k++) if (tokf[k].size() != 0 || dmaf[k].size() != 0)
-      fail("items without completion");
+    for (int k = 0; k < 2048; k++)
+      if (tokf[k].size() != 0 || dmaf[k].size() != 0) fail("items without completion");
   endtask
 
   // A receive stop that waits for a long time blocks no other command; a reset then
@@ -864,7 +1163,8 @@ module tb_mdh_regs;
     expect_rd(20'h00044, 32'h2, 32'h2, "IRQ_STATUS.OVERFLOW");
     for (int i = 0; i < 16; i++) begin
       d = u_fence.mem[base+4*i];
-      if (d[31] != 1 || d[15:0] != 16'(ev_seq[0] - 20 + i)) fail($sformatf("entry %0d = 0x%08x", i, d));
+      if (d[31] != 1 || d[15:0] != 16'(ev_seq[0] - 20 + i))
+        fail($sformatf("entry %0d = 0x%08x", i, d));
     end
     wr(20'h0003C, 16);
     wait_evq_quiet();
@@ -882,6 +1182,38 @@ module tb_mdh_regs;
     expect_rd(20'h00044, 32'h0, 32'h2, "OVERFLOW after W1C");
     wr(20'h0003C, 19);
     $display("evq_full: 16 written, 4 dropped, OVERFLOW N = %0d", k0 + 4);
+  endtask
+
+  // Software frees one slot at a time while answers are slow: drops happen while an
+  // OVERFLOW report is still unanswered, and the next report must still come first.
+  task automatic test_evq_trickle();
+    bit [31:0] d;
+    int cons, ovf0;
+    eq_config(32'h0007_0000, 4);
+    wait_evq_quiet();
+    ovf0 = ovf_events;
+    u_fence.lat_min = 30;
+    u_fence.lat_max = 40;
+    for (int i = 0; i < 60; i++) send_ev(4, mk_ev(4));
+    cons = 0;
+    for (int i = 0; i < 40; i++) begin
+      repeat (12) @(posedge clk);
+      rd(20'h00038, d);
+      if (int'(d[15:0]) > cons) cons++;
+      wr(20'h0003C, 32'(cons));
+    end
+    u_fence.lat_min = 1;
+    u_fence.lat_max = 12;
+    for (int r = 0; r < 4; r++) begin
+      wait_evq_quiet();
+      rd(20'h00038, d);
+      wr(20'h0003C, d);
+    end
+    wait_evq_quiet();
+    rd(20'h00040, d);
+    if (int'(d) != lost_expect())
+      fail($sformatf("trickle: EQ_LOST %0d, expected %0d", d, lost_expect()));
+    $display("evq_trickle: %0d OVERFLOW reports", ovf_events - ovf0);
   endtask
 
   task automatic test_evq_err();
@@ -908,11 +1240,13 @@ module tb_mdh_regs;
     $display("evq_err: hole at slot 2 keeps 0x%08x", stale);
   endtask
 
+  // Reconfiguration while writes are in flight, at random moments: answers of the old
+  // queue move no index of the new one.
   task automatic test_evq_stale();
-    bit [31:0] base;
+    bit [31:0] d;
     int acc0;
-    base = 32'h0004_0000;
-    eq_config(base, 4);
+    // All writes accepted, none answered yet.
+    eq_config(32'h0004_0000, 4);
     wait_evq_quiet();
     u_fence.lat_min = 60;
     u_fence.lat_max = 80;
@@ -930,7 +1264,17 @@ module tb_mdh_regs;
     wait_evq_quiet();
     expect_rd(20'h00038, 2, '1, "EQ_PROD in the new queue");
     if (last_push_addr != 32'h0005_0004) fail("new queue entry address");
-    wr(20'h0003C, 2);
+    // Answers arriving around the reconfiguration.
+    u_fence.lat_max = 40;
+    for (int it = 0; it < 12; it++) begin
+      for (int i = 0; i < 12; i++) send_ev(2, mk_ev(2));
+      repeat ($urandom_range(40)) @(posedge clk);
+      eq_config(32'h0005_0000 + 32'(it * 32'h100), 5);
+      wait_evq_quiet();
+      expect_rd(20'h00038, 32'(k_live), '1, "EQ_PROD after a reconfiguration in traffic");
+    end
+    u_fence.lat_max = 12;
+    wr(20'h0003C, 32'(k_live));
     $display("evq_stale: reconfigured with writes in flight");
   endtask
 
@@ -984,6 +1328,69 @@ module tb_mdh_regs;
     $display("coalescing: count and time (%0d cycles) checked", t1 - t0);
   endtask
 
+  // All sources offer events at once: the round robin takes them in turn.
+  int src_acc[7];
+  task automatic test_evq_rr();
+    bit [31:0] d;
+    int spread, worst;
+    eq_config(32'h0009_0000, 8);
+    wait_evq_quiet();
+    u_fence.ready_pct = 20;  // the staging FIFO fills and back-pressures
+    for (int i = 0; i < 6; i++) src_acc[i] = 0;
+    u_src0.idle_pct = 0;
+    u_src1.idle_pct = 0;
+    u_src2.idle_pct = 0;
+    u_src3.idle_pct = 0;
+    u_src4.idle_pct = 0;
+    u_src5.idle_pct = 0;
+    for (int n = 0; n < 40; n++) for (int i = 0; i < 6; i++) send_ev(i, mk_ev(i));
+    worst = 0;
+    while (u_src0.q.size() > 0 && u_src1.q.size() > 0 && u_src2.q.size() > 0
+           && u_src3.q.size() > 0 && u_src4.q.size() > 0 && u_src5.q.size() > 0) begin
+      int lo, hi;
+      @(posedge clk);
+      lo = src_acc[0];
+      hi = src_acc[0];
+      for (int i = 1; i < 6; i++) begin
+        if (src_acc[i] < lo) lo = src_acc[i];
+        if (src_acc[i] > hi) hi = src_acc[i];
+      end
+      if (hi - lo > worst) worst = hi - lo;
+    end
+    if (worst > 2) fail($sformatf("round robin: sources %0d events apart", worst));
+    u_fence.ready_pct = 70;
+    u_src0.idle_pct   = 50;
+    u_src1.idle_pct   = 50;
+    u_src2.idle_pct   = 50;
+    u_src3.idle_pct   = 50;
+    u_src4.idle_pct   = 50;
+    u_src5.idle_pct   = 50;
+    wait_evq_quiet();
+    rd(20'h00038, d);
+    wr(20'h0003C, d);
+    $display("evq_rr: sources at most %0d events apart", worst);
+  endtask
+
+  // LOA is set by an LOA event with INFO[0] = 1 only (declared, not recovered).
+  task automatic test_loa();
+    event_t e;
+    wr(20'h00044, 32'h8);
+    expect_rd(20'h00044, 32'h0, 32'h8, "LOA after W1C");
+    e = mk_ev(5);
+    e.ev_type = EvLoa;
+    e.info = 16'h0000;  // recovered
+    send_ev(5, e);
+    wait_evq_quiet();
+    expect_rd(20'h00044, 32'h0, 32'h8, "LOA after a recovery event");
+    e = mk_ev(5);
+    e.ev_type = EvLoa;
+    e.info = 16'h0001;  // declared
+    send_ev(5, e);
+    wait_evq_quiet();
+    expect_rd(20'h00044, 32'h8, 32'h8, "LOA after a loss event");
+    wr(20'h0003C, {16'b0, evq_regs.eq_prod});
+  endtask
+
   // Random events from every source against a slow, random consumer: the queue fills
   // and drains, writes fail at random.
   task automatic test_evq_random(int n);
@@ -1014,7 +1421,14 @@ module tb_mdh_regs;
       begin
         while (sending) begin
           // Mostly prompt, sometimes away long enough for the queue to fill.
-          repeat (($urandom_range(99) < 15) ? $urandom_range(400) : $urandom_range(30)) @(posedge clk);
+          repeat (($urandom_range(
+              99
+          ) < 15) ? $urandom_range(
+              400
+          ) : $urandom_range(
+              30
+          ))
+          @(posedge clk);
           rd(20'h00038, d);
           prod = int'(d[15:0]);
           // Software reads entries up to EQ_PROD: PHASE tells a fresh entry from a hole.
@@ -1041,8 +1455,14 @@ module tb_mdh_regs;
     wait_evq_quiet();
     rd(20'h00040, d);
     if (int'(d) != lost_expect())
-      fail($sformatf("EQ_LOST %0d, expected %0d (dropped %0d, holes %0d, reported %0d)", d,
-                     lost_expect(), ev_dropped, ev_holes, ovf_sub));
+      fail($sformatf(
+           "EQ_LOST %0d, expected %0d (dropped %0d, holes %0d, reported %0d)",
+           d,
+           lost_expect(),
+           ev_dropped,
+           ev_holes,
+           ovf_sub
+           ));
     rd(20'h00044, d);
     if (d[1] != (ev_dropped > drop0) || d[2] != (ev_holes > hole0) || d[3] != loa_expect)
       fail($sformatf("IRQ_STATUS 0x%x", d));
@@ -1061,6 +1481,7 @@ module tb_mdh_regs;
     repeat (5) @(posedge clk);
     test_init_stall();
     test_regs_random(4000);
+    test_cyc_abort();
     test_status();
     eq_config(32'h0010_0000, 12);  // room for every CMD_DONE of the command tests
     test_cmd_random(500);
@@ -1069,15 +1490,20 @@ module tb_mdh_regs;
     wr(20'h0003C, {16'b0, evq_regs.eq_prod});
     test_evq_full();
     test_evq_err();
+    test_evq_trickle();
     test_evq_stale();
     test_coal();
+    test_loa();
+    test_evq_rr();
     test_evq_random(3000);
     u_wb.wait_idle();
-    if (u_wb.n_posted != u_wb.n_rsp || u_wb.n_acc != u_wb.n_posted) fail("Wishbone requests lost");
+    if (u_wb.n_posted != u_wb.n_rsp + u_wb.n_aborted || u_wb.n_acc != u_wb.n_posted
+        || u_wb.n_stray != 0)
+      fail("Wishbone requests lost or answered twice");
     if (u_rx_eng.n_in != u_rx_eng.n_out || u_tx_eng.n_in != u_tx_eng.n_out || u_dma.n_in != u_dma.n_out)
       fail("model items not completed");
-    $display("Wishbone: %0d requests, %0d responses; commands %0d; events in %0d", u_wb.n_posted,
-             u_wb.n_rsp, n_cmd, ev_acc);
+    $display("Wishbone: %0d requests, %0d responses, %0d abandoned; commands %0d; events in %0d",
+             u_wb.n_posted, u_wb.n_rsp, u_wb.n_aborted, n_cmd, ev_acc);
     if (errors == 0) begin
       $display("PASS");
       $finish;

@@ -16,14 +16,14 @@ package tb_regs_pkg;
 
   // What one access should do, from the byte address alone.
   typedef struct {
-    bit        local_err;  // answered ERR by the slave itself
-    bit        glob;
-    int        word;       // global register word offset
-    int        nbus;       // window buses written (0..2); reads use bus0
-    int        bus0;
-    int        addr0;
-    int        bus1;
-    int        addr1;
+    bit local_err;  // answered ERR by the slave itself
+    bit glob;
+    int word;       // global register word offset
+    int nbus;       // window buses written (0..2); reads use bus0
+    int bus0;
+    int addr0;
+    int bus1;
+    int addr1;
   } acc_t;
 
   function automatic int log2i(int v);
@@ -118,7 +118,7 @@ package tb_regs_pkg;
 
   function automatic plan_t cmd_plan(cmd_op_e op, bit dir);
     plan_t p;
-    p.n = 1;
+    p.n   = 1;
     p.tok = '0;
     p.dma = '{0, 0, 0};
     case (op)

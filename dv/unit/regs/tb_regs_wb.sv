@@ -33,6 +33,10 @@ module tb_regs_wb (
   int n_rsp = 0;
   int outstanding = 0;
   int stall_cycles = 0;
+  bit abort_req = 0;  // drop CYC once with requests outstanding (B4: abandons them)
+  int n_aborted = 0;
+  int n_stray = 0;
+  int low_hold = 0;
 
   function automatic void post(bit we, bit [19:0] adr, bit [31:0] dat, bit [3:0] sel);
     reqq.push_back('{we: we, adr: adr, dat: dat, sel: sel});
@@ -40,7 +44,7 @@ module tb_regs_wb (
   endfunction
 
   task automatic wait_idle();
-    while (n_rsp != n_posted) @(posedge clk_i);
+    while (n_rsp + n_aborted < n_posted) @(posedge clk_i);
   endtask
 
   task automatic read(bit [19:0] adr, output bit [31:0] dat, output bit err);
@@ -77,13 +81,28 @@ module tb_regs_wb (
       rsp = ack_i || err_i;
       if (stb_o && stall_i) stall_cycles++;
       if (acc) n_acc++;
-      if (rsp) begin
+      if (rsp && !cyc_o) begin
+        // CYC was low: the cycle is abandoned and the answer ignored.
+      end else if (rsp && outstanding == 0) begin
+        n_stray++;  // nothing outstanding: abandoned or never requested
+      end else if (rsp) begin
         rspq.push_back('{err: err_i, dat: dat_i});
         n_rsp++;
+        outstanding--;
       end
-      outstanding = outstanding + int'(acc) - int'(rsp);
+      outstanding += int'(acc);
       next_stb = stb_o && stall_i;  // a stalled request stays unchanged
-      if (!next_stb && reqq.size() > 0 && $urandom_range(99) >= gap_pct) begin
+      if (abort_req && !next_stb && outstanding > 0) begin
+        n_aborted += outstanding;
+        outstanding = 0;
+        abort_req = 0;
+        low_hold = 2;
+      end
+      if (low_hold > 0) begin
+        low_hold--;
+        stb_o <= 1'b0;
+        cyc_o <= 1'b0;
+      end else if (!next_stb && reqq.size() > 0 && $urandom_range(99) >= gap_pct) begin
         r = reqq.pop_front();
         we_o  <= r.we;
         adr_o <= r.adr;
@@ -91,8 +110,10 @@ module tb_regs_wb (
         sel_o <= r.sel;
         next_stb = 1'b1;
       end
-      stb_o <= next_stb;
-      cyc_o <= next_stb || (outstanding > 0);
+      if (low_hold == 0) begin
+        stb_o <= next_stb;
+        cyc_o <= next_stb || (outstanding > 0);
+      end
     end
   end
 endmodule

@@ -3,9 +3,9 @@
 module tb_regs_win #(
   parameter int Bus = 0
 ) (
-  input logic              clk_i,
-  input logic              rst_ni,
-        mdh_regbus_if.dev  bus
+  input logic             clk_i,
+  input logic             rst_ni,
+        mdh_regbus_if.dev bus
 );
   typedef struct packed {
     logic [31:0] rdata;
@@ -32,7 +32,7 @@ module tb_regs_win #(
     end else begin
       if (bus.req && bus.gnt) begin
         ans_t a;
-        int addr;
+        int   addr;
         addr = int'(bus.addr);
         a.err = tb_regs_pkg::win_err(Bus, addr);
         a.rdata = '0;
@@ -40,8 +40,8 @@ module tb_regs_win #(
           mem[addr] = bus.wdata;
           n_wr_ok++;
         end
-        if (!a.err && !bus.we) a.rdata = mem.exists(addr) ? mem[addr] :
-            tb_regs_pkg::win_default(Bus, addr);
+        if (!a.err && !bus.we)
+          a.rdata = mem.exists(addr) ? mem[addr] : tb_regs_pkg::win_default(Bus, addr);
         a.due = now + 1 + longint'($urandom_range(lat_max));
         if (a.due <= last_due) a.due = last_due + 1;
         last_due = a.due;
