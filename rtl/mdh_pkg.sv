@@ -30,6 +30,7 @@ package mdh_pkg;
   typedef struct packed {
     logic [SlotW-1:0] slot;
     logic             frame_start;
+    logic             line_ok;      // the slot will reach the line (aligned and enabled)
   } tx_req_t;
 
   ////// Timeslot map //////

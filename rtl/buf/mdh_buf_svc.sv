@@ -4,7 +4,11 @@
 // one-entry holding register, and ctl_ready is low while it is full.
 module mdh_buf_svc
   import mdh_pkg::*, mdh_cfg_pkg::*;
-(
+#(
+  // Transmit: an engine request (a frame sent) wakes a parked channel, whose
+  // write-backs are still due; the DMA itself does not fetch again until a kick.
+  parameter bit ReqUnparks = 1'b0
+) (
   input logic          clk_i,
   input logic          rst_ni,
         mdh_svc_if.mgr svc
@@ -87,8 +91,9 @@ module mdh_buf_svc
     req_bits_t n;
     n    = b;
     push = 1'b0;
-    if (!b.queued && !b.parked && !b.error) begin
+    if (!b.queued && (!b.parked || ReqUnparks) && !b.error) begin
       n.queued = 1'b1;
+      n.parked = 1'b0;
       push     = 1'b1;
     end else if (b.queued && !b.error) begin
       n.dirty = 1'b1;

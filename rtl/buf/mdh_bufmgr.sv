@@ -136,7 +136,9 @@ module mdh_bufmgr
     .svc(rx_svc)
   );
 
-  mdh_buf_svc u_tx_svc (
+  mdh_buf_svc #(
+    .ReqUnparks(1'b1)
+  ) u_tx_svc (
     .clk_i,
     .rst_ni,
     .svc(tx_svc)

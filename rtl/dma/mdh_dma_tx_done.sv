@@ -121,7 +121,8 @@ module mdh_dma_tx_done
       endcase
       more = (rp_i.sent != st_o.returned[7:0]) || (st_o.cur_valid && (st_o.cur_hdr || !halt_i)) ||
           (!halt_i && st_o.cur_valid && !st_o.nxt_valid && !st_o.failed) ||
-          (!halt_i && !st_o.cur_valid && !st_o.parked);
+          (!halt_i && !st_o.cur_valid && !st_o.parked && ((RingIdxW + 1)'(st_o.fetched - st_o.returned)
+          < (RingIdxW + 1)'(1 << cfg_i.ring_log2)));
       // Sent frames to write back keep the channel going, even with an empty ring.
       if (rp_i.sent != st_o.returned[7:0]) begin
         ctl_op_o = SvcDoneMore;

@@ -26,7 +26,7 @@ module mdh_dma_tx_plan
   logic [RegionW-1:0] size, fill, free, to_wrap, left, n;
   logic [RegionWordW-1:0] rp_w, ds;
   logic [RingIdxW-1:0] mask;
-  logic failed, parked, hdr, start_ok;
+  logic failed, parked, hdr, start_ok, ring_room;
 
   assign size = RegionW'({cfg_i.pool_units, 2'b00});
   assign mask = RingIdxW'((1 << cfg_i.ring_log2) - 1);
@@ -36,6 +36,10 @@ module mdh_dma_tx_plan
   // A stop finishes the frame being read but starts no other.
   assign start_ok = !hdr || !halt_i;
   assign rp_w = rp_i.rp[RegionWordW+1:2];
+  // A descriptor is fetched again only after its previous lap was written back:
+  // frames in the pool may hold up to a whole ring.
+  assign ring_room = (RingIdxW + 1)'(st_i.fetched - st_i.returned)
+      < (RingIdxW + 1)'(1 << cfg_i.ring_log2);
 
   always_comb begin
     if (st_i.pwp >= rp_w) begin
@@ -84,6 +88,8 @@ module mdh_dma_tx_plan
         plan_o.kind = PlDone;
       end else if (parked) begin
         plan_o.kind = PlPark;
+      end else if (!ring_room) begin
+        plan_o.kind = PlDone;  // the sent frames' write-backs come first
       end else begin
         plan_o.kind = PlFetch;
       end
@@ -91,7 +97,7 @@ module mdh_dma_tx_plan
       plan_o.kind = PlData;
       plan_o.hdr  = hdr;
       plan_o.n    = BeatW'(n);
-    end else if (!st_i.nxt_valid && !failed && !halt_i) begin
+    end else if (!st_i.nxt_valid && !failed && !halt_i && ring_room) begin
       plan_o.kind = PlFetch;
     end else begin
       plan_o.kind  = PlDone;

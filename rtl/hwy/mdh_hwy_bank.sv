@@ -60,18 +60,22 @@ module mdh_hwy_bank
   ////// CLK_LOSS watchdogs //////
   // A stopped bit clock delivers no words; CLK_LOSS forces HUNT and ends only with
   // a word sent while not ALIGNED, so the lane has seen the force-hunt by then.
+  // The watchdog runs only once a highway has delivered a word: a highway whose
+  // framer has not started yet reads CLK_OK = 0 but raises no CLK_LOSS.
   logic [H-1:0][WdW-1:0] wd_q;
-  logic [H-1:0] loss_set, loss_clr, aligned_d;
+  logic [H-1:0] loss_set, loss_clr, aligned_d, seen_q;
 
   for (genvar h = 0; h < H; h++) begin : gen_wd
-    assign loss_set[h] = !clk_loss_q[h] && !rx.valid[h] && (wd_q[h] == WdLast);
+    assign loss_set[h] = seen_q[h] && !clk_loss_q[h] && !rx.valid[h] && (wd_q[h] == WdLast);
     assign loss_clr[h] = clk_loss_q[h] && rx.valid[h] && !rx.data[h].aligned;
 
     always_ff @(posedge clk_i) begin
       if (!rst_ni) begin
         wd_q[h]       <= '0;
         clk_loss_q[h] <= 1'b0;
+        seen_q[h]     <= 1'b0;
       end else begin
+        if (rx.valid[h]) seen_q[h] <= 1'b1;
         if (rx.valid[h]) begin
           wd_q[h] <= '0;
         end else if (wd_q[h] != WdLast) begin
@@ -98,7 +102,7 @@ module mdh_hwy_bank
   end
 
   assign aligned_o = aligned_q;
-  assign clk_ok_o  = ~clk_loss_q;
+  assign clk_ok_o  = seen_q & ~clk_loss_q;
 
   ////// Events: one pending flag per highway and type, drained one per cycle //////
   logic [H-1:0] loa_new, clk_new, ufl_new;

@@ -174,6 +174,8 @@ module mdh_hwy_lane
 
   assign req_wr_data.slot = load_slot + SlotW'(1);
   assign req_wr_data.frame_start = (load_slot == SlotW'(mdh_cfg_pkg::NumSlots - 1));
+  // The engine starts no frame into a slot that will not reach the line.
+  assign req_wr_data.line_ok = aligned_next && enable_s;
 
   // Substitute all ones while not ALIGNED, disabled, or with no byte for the slot.
   assign tx_byte = (TxEnable && expect_q && byte_rd_valid && aligned_next && enable_s)

@@ -28,11 +28,12 @@ module mdh_tx_engine
     logic             valid;
     logic             tok;
     cmd_op_e          op;
-    logic             ctx;    // uses a channel context (mapped and enabled, or a token)
+    logic             ctx;      // uses a channel context (mapped and enabled, or a token)
     logic [ChanW-1:0] chan;
     logic [HwyW-1:0]  hwy;
     logic [7:0]       mask;
-    logic [3:0]       need;   // popcount of mask
+    logic [3:0]       need;     // popcount of mask
+    logic             line_ok;
   } item_t;
 
   ////// Reset sweep //////
@@ -50,7 +51,7 @@ module mdh_tx_engine
   assign init_done_o = init_q;
 
   ////// T0: issue; T1: map access //////
-  logic s0_valid, s0_tok, s0_fs, s1_valid, s1_tok, s2_valid, s2_tok;
+  logic s0_valid, s0_tok, s0_fs, s0_ok, s1_valid, s1_tok, s1_ok, s2_valid, s2_tok, s2_ok;
   cmd_t s0_cmd, s1_cmd, s2_cmd;
   logic [HwyW-1:0] s0_hwy, s1_hwy, s2_hwy;
   logic [SlotW-1:0] s0_slot;
@@ -78,7 +79,8 @@ module mdh_tx_engine
     .tok_o        (s0_cmd),
     .hwy_o        (s0_hwy),
     .slot_o       (s0_slot),
-    .frame_start_o(s0_fs)
+    .frame_start_o(s0_fs),
+    .line_ok_o    (s0_ok)
   );
 
   assign map.req_valid = s0_valid && !s0_tok;
@@ -94,9 +96,11 @@ module mdh_tx_engine
     s1_tok <= s0_tok;
     s1_cmd <= s0_cmd;
     s1_hwy <= s0_hwy;
+    s1_ok  <= s0_ok;
     s2_tok <= s1_tok;
     s2_cmd <= s1_cmd;
     s2_hwy <= s1_hwy;
+    s2_ok  <= s1_ok;
   end
 
   ////// T2: map entry into the hold buffer; same-channel interlock //////
@@ -111,6 +115,7 @@ module mdh_tx_engine
     arrive.tok = s2_tok;
     arrive.op = s2_cmd.op;
     arrive.hwy = s2_hwy;
+    arrive.line_ok = s2_ok;
     arrive.mask = s2_tok ? 8'h00 : entry.mask;
     arrive.need = 4'($countones(entry.mask));
     arrive.chan = s2_tok ? s2_cmd.chan : entry.chan;
@@ -252,22 +257,23 @@ module mdh_tx_engine
   cmd_op_e sym_done_op, s8_done_op, s9_done_op;
 
   mdh_tx_symbol u_symbol (
-    .tok_i(s7_q.tok),
-    .tok_op_i(s7_q.op),
-    .cfg_i(s7_cfg),
-    .need_i(s7_q.ctx ? s7_q.need : 4'd0),
-    .ctx_i(s7_ctx),
-    .word_i(s7_word),
-    .tag_i(s7_tag),
-    .wp_i(s7_wp.wp),
-    .ctx_o(sym_ctx),
-    .sym_o(sym),
-    .sym_n_o(sym_n),
+    .tok_i     (s7_q.tok),
+    .tok_op_i  (s7_q.op),
+    .cfg_i     (s7_cfg),
+    .need_i    (s7_q.ctx ? s7_q.need : 4'd0),
+    .line_ok_i (s7_q.line_ok),
+    .ctx_i     (s7_ctx),
+    .word_i    (s7_word),
+    .tag_i     (s7_tag),
+    .wp_i      (s7_wp.wp),
+    .ctx_o     (sym_ctx),
+    .sym_o     (sym),
+    .sym_n_o   (sym_n),
     .underrun_o(sym_underrun),
-    .sent_o(sym_sent),
-    .freed_o(sym_freed),
-    .done_o(sym_done),
-    .done_op_o(sym_done_op)
+    .sent_o    (sym_sent),
+    .freed_o   (sym_freed),
+    .done_o    (sym_done),
+    .done_op_o (sym_done_op)
   );
 
   tx_ctx_t s8_ctx;
@@ -461,5 +467,5 @@ module mdh_tx_engine
   assign unused = &{1'b0, enable_i, ev_full, ev_count, tok_fifo_count, pool.rvalid, hwy.byte_ready,
                     s8_cfg.fcs32, s9_ctx.abort_req, hold_full, s2_cmd.dir, s9_cfg.fcs32,
                     s9_cfg.idle_ones, s9_cfg.min_flags, s9_cfg.pool_base, s9_q.op, s9_q.mask,
-                    s9_q.need, head.valid};
+                    s9_q.need, s9_q.line_ok, head.valid};
 endmodule

@@ -14,7 +14,8 @@ module mdh_tx_issue
   output cmd_t tok_o,
   output logic [HwyW-1:0] hwy_o,
   output logic [SlotW-1:0] slot_o,
-  output logic frame_start_o
+  output logic frame_start_o,
+  output logic line_ok_o
 );
   localparam int unsigned H = mdh_cfg_pkg::NumHighways;
 
@@ -58,6 +59,7 @@ module mdh_tx_issue
       hwy_o <= gnt_idx;
       slot_o <= hwy.req_data[gnt_idx].slot;
       frame_start_o <= hwy.req_data[gnt_idx].frame_start;
+      line_ok_o <= hwy.req_data[gnt_idx].line_ok;
     end
   end
 endmodule

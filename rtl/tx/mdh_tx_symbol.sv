@@ -8,6 +8,7 @@ module mdh_tx_symbol
   input cmd_op_e tok_op_i,
   input tx_cfg_t cfg_i,
   input logic [3:0] need_i,  // line bits this request takes (popcount of mask)
+  input logic line_ok_i,  // the slot reaches the line
   input tx_ctx_t ctx_i,
   input logic [31:0] word_i,  // pool word at rp
   input logic tag_i,
@@ -76,7 +77,7 @@ module mdh_tx_symbol
     logic [RegionWordW-1:0] word;
     logic [1:0] lane;
     logic [SizeW-1:0] avail;  // landed words not yet consumed, from rp's word
-    logic need, start, idle_sym;
+    logic need, start, idle_sym, hdr_now;
     logic [ 7:0] octet;
     logic [31:0] fcs;
     logic [SizeW+1:0] avail_bytes, skip;
@@ -94,6 +95,7 @@ module mdh_tx_symbol
     avail = fill(wp_i, word, size_w);
     need = !tok_i && (5'(need_i) > c.acc_n);
     idle_sym = 1'b0;
+    hdr_now = 1'b0;
     start = 1'b0;
     avail_bytes = '0;
     skip = '0;
@@ -137,6 +139,7 @@ module mdh_tx_symbol
           && (c.state == TxIdle || c.state == TxFcs || c.state == TxClose)) begin
         c.remain = word_i[LenW-1:0];
         c.hdr_ok = 1'b1;
+        hdr_now = 1'b1;
         word = add_words(word, SizeW'(1), size_w);
         c.rp = {word, 2'b00};
         freed_o = 1'b1;
@@ -159,7 +162,8 @@ module mdh_tx_symbol
           done_op_o = CmdAbort;
         end else begin
           // A frame starts with enough of it in the pool and enough flags before it.
-          start = (c.state == TxIdle) && c.hdr_ok && (c.flags >= min_flags) && (c.remain != '0)
+          // The word read with a header is the header: data start with the next request.
+          start = (c.state == TxIdle) && line_ok_i && c.hdr_ok && !hdr_now && (c.flags >= min_flags) && (c.remain != '0)
               && (avail >= SizeW'((c.remain + LenW'(3)) >> 2)
                   || avail >= SizeW'({cfg_i.pool_units, 1'b0}));
           if (start) begin
@@ -169,7 +173,8 @@ module mdh_tx_symbol
           end
           case (c.state)
             TxData: begin
-              if (avail == '0) begin
+              // A frame whose line went down (alignment lost) ends like an underrun.
+              if (avail == '0 || !line_ok_i) begin
                 // Underrun: abort on the line, drop the rest of the frame as it comes.
                 sym_o = 10'(Abort);
                 sym_n_o = 4'd8;
@@ -238,7 +243,9 @@ module mdh_tx_symbol
               c.flags = '0;
             end else begin
               sym_o = 10'(Flag);
-              if (c.flags != 4'hF) c.flags = c.flags + 4'd1;
+              // Flags that never reach the line do not count.
+              if (!line_ok_i) c.flags = '0;
+              else if (c.flags != 4'hF) c.flags = c.flags + 4'd1;
             end
             sym_n_o = 4'd8;
             c.ones  = '0;

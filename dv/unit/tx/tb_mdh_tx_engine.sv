@@ -150,7 +150,11 @@ module tb_mdh_tx_engine;
       for (int h = 0; h < H; h++) begin
         // At most two requests per highway in flight, as the real prefetch has.
         if (!req_want[h] && go && outstanding[h] < 2 && $urandom_range(0, 5) == 0) begin
-          hwy.req_data[h] = '{slot: SlotW'(next_slot[h]), frame_start: (next_slot[h] == 0)};
+          hwy.req_data[h] = '{
+              slot: SlotW'(next_slot[h]),
+              frame_start: (next_slot[h] == 0),
+              line_ok: 1'b1
+          };
           next_slot[h] = (next_slot[h] + 1) % int'(S);
           req_want[h] = 1'b1;
           outstanding[h]++;
