@@ -228,8 +228,8 @@ highway then sees seven ones, aborts its frame in flight (reported with ABORT)
 and hunts; words keep flowing, so receive swaps still happen. If the bit clock
 stops, nothing arrives; the core's per-highway watchdog (no word for
 ``ClkLossCycles``: 2,048 cycles = 25.6 us in line-card, 8,192 = 102 us in
-minimal, more than four word times in each) raises CLK_LOSS once and drives
-force-hunt, so when the clock returns the highway starts in HUNT and its first
+minimal, more than four word times in each) raises CLK_LOSS once (the highway counts as not aligned from then on, so LOA
+with ``INFO`` = 1 is posted too) and drives force-hunt, so when the clock returns the highway starts in HUNT and its first
 words are 0xFF, which aborts the frames left open; the first word clears
 CLK_LOSS. Swaps pending on a highway without a clock wait for it.
 

@@ -157,6 +157,7 @@ package mdh_pkg;
     logic [LenW-1:0]        len;
     logic                   ovr;
     logic                   lv;
+    logic                   wp_lap;   // toggles at each wrap of wp
     logic [RegionWordW+1:0] wp;       // word [13:2], byte [1:0]
   } rx_p_t;
 
@@ -168,11 +169,15 @@ package mdh_pkg;
 
   ////// Pointer mirrors //////
   typedef struct packed {
-    logic                   stopped;
-    logic [RegionWordW-1:0] wp;       // next word to be completed
+    logic stopped;
+    logic lap;  // toggles at each wrap, so a full region differs from an empty one
+    logic [RegionWordW-1:0] wp;  // next word to be completed
   } rx_wp_mirror_t;
 
-  typedef struct packed {logic [RegionWordW-1:0] rp;} rx_rp_mirror_t;
+  typedef struct packed {
+    logic lap;
+    logic [RegionWordW-1:0] rp;
+  } rx_rp_mirror_t;
 
   typedef struct packed {logic [RegionWordW-1:0] wp;} tx_wp_mirror_t;  // words landed, in order
 
@@ -236,6 +241,7 @@ package mdh_pkg;
     logic                   failed;       // the last fetch found OWN = 0
     logic                   parked;       // ... with no current descriptor: wait for a kick
     logic [RegionWordW-1:0] rp;           // next pool word to move
+    logic                   rp_lap;       // toggles at each wrap of rp
   } dma_rx_state_t;
 
   // Transmit DMA state per channel.

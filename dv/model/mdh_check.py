@@ -7,7 +7,7 @@ import hdlc
 from tdm import MapTimeline, demap, read_hex
 from expect import event_key
 
-MAX_REPORT = 20
+MAX_REPORT = int(os.environ.get("MDH_MAX_REPORT", "20"))
 
 
 def read_lines(path):

@@ -39,6 +39,7 @@ module mdh_dma_rx_done
   logic [RingIdxW-1:0] mask, cur_idx;
   logic [RegionW-1:0] rp_sum;
   logic [RegionWordW-1:0] rp_new, avail_left;
+  logic lap_new;
   logic [31:0] status;
   logic [LenW-1:0] size_b;
   logic own, more;
@@ -49,6 +50,7 @@ module mdh_dma_rx_done
   assign own = desc1_i[StOwn];
   assign rp_sum = RegionW'(st_i.rp) + RegionW'(res_i.words);
   assign rp_new = (rp_sum >= size) ? RegionWordW'(rp_sum - size) : RegionWordW'(rp_sum);
+  assign lap_new = (rp_sum >= size) ? ~st_i.rp_lap : st_i.rp_lap;
   assign avail_left = plan_i.avail - RegionWordW'(res_i.words);
   assign size_b = {st_i.cur_size_w, 2'b00};
 
@@ -66,7 +68,7 @@ module mdh_dma_rx_done
   always_comb begin
     st_o        = st_i;
     mir_wr_o    = 1'b0;
-    mir_o       = '{rp: st_i.rp};
+    mir_o       = '{lap: st_i.rp_lap, rp: st_i.rp};
     ctl_op_o    = SvcDone;
     fen_valid_o = 1'b0;
     fen_o       = '0;
@@ -111,8 +113,9 @@ module mdh_dma_rx_done
         end
         PlData: begin
           st_o.rp = rp_new;
+          st_o.rp_lap = lap_new;
           mir_wr_o = 1'b1;
-          mir_o = '{rp: rp_new};
+          mir_o = '{lap: lap_new, rp: rp_new};
           if (!plan_i.skip) begin
             st_o.cur_written = st_i.cur_written + RegionWordW'(res_i.beats);
           end
@@ -157,5 +160,5 @@ module mdh_dma_rx_done
 
   // Receive stop completes once the engine stopped and every word is moved.
   assign stop_done_o = chan_valid_i && stop_i && !err_i && !res_i.failed && !res_i.cancelled &&
-      wp_i.stopped && (st_o.rp == wp_i.wp);
+      wp_i.stopped && (st_o.rp == wp_i.wp) && (st_o.rp_lap == wp_i.lap);
 endmodule

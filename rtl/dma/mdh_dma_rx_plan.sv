@@ -34,9 +34,12 @@ module mdh_dma_rx_plan
   always_comb begin
     if (size == '0) begin
       avail = '0;
-    end else if (wp_i.wp >= st_i.rp) begin
+    end else if (wp_i.lap == st_i.rp_lap) begin
       avail = wp_i.wp - st_i.rp;
+    end else if (wp_i.wp == st_i.rp && size == RegionW'(1 << RegionWordW)) begin
+      avail = '1;  // a full region of the largest size: the rest follows
     end else begin
+      // Laps differ: the engine has wrapped (equal indices mean a full region).
       avail = RegionWordW'(RegionW'(wp_i.wp) + size - RegionW'(st_i.rp));
     end
   end

@@ -146,7 +146,8 @@ module mdh_regs
 
   assign dec_win = (dec.buses != '0);
   assign dec_cmd_wr = dec.glob && wbs_we_i && (wbs_adr_i[7:2] == RegCmdWord);
-  // RAM-backed windows wait for the reset sweep and for the issue register.
+  // RAM-backed windows wait for the reset sweep; every access waits while a window
+  // access is still to be granted, so writes take effect in bus order.
   // Nothing is accepted while the block is still in (synchronised) reset.
   logic run_q;
   always_ff @(posedge clk_i) begin
@@ -154,7 +155,7 @@ module mdh_regs
     else run_q <= 1'b1;
   end
   assign can_accept = run_q && (rq_count_q != (RspPtrW + 1)'(RspDepth))
-      && !(dec_win && ((ir_mask_q != '0) || !init_done_i)) && !(dec_cmd_wr && cmd_full);
+      && (ir_mask_q == '0) && !(dec_win && !init_done_i) && !(dec_cmd_wr && cmd_full);
   assign accept = wbs_cyc_i && wbs_stb_i && can_accept;
   assign wbs_stall_o = !can_accept;
 

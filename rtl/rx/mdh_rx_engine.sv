@@ -35,7 +35,7 @@ module mdh_rx_engine
   logic [3:0] s3_n, s4_n, s4b_n;
   rx_ctx_t s4_ctx, s4b_ctx, s5_ctx, s6_ctx, w_ctx;
   rx_cfg_t s4_cfg, s4b_cfg, s5_cfg;
-  logic [RegionWordW-1:0] s4_rp, s4b_rp, s5_rp;
+  rx_rp_mirror_t s4_rp, s4b_rp, s5_rp;
   logic [7:0] s4b_enter, s4b_flag, s4b_abort;
   logic [7:0] s5_commit;
   logic [3:0] s5_commit_n;
@@ -227,7 +227,7 @@ module mdh_rx_engine
     s4_n <= s3_n;
     s4_ctx <= s3_ctx;
     s4_cfg <= cfg_rd_data;
-    s4_rp <= rp_rd_entry.rp;
+    s4_rp <= rp_rd_entry;
   end
 
   ////// R4: scan (group K) //////
@@ -414,7 +414,16 @@ module mdh_rx_engine
   localparam rx_ctx_t CtxReset = '{
       k: '{ones: 3'd0},
       l: '{state: RxStopped, hold: '0, hold_n: '0, stop_req: 1'b0},
-      p: '{octet: '0, octet_n: '0, crc: '1, len: '0, ovr: 1'b0, lv: 1'b0, wp: '0}
+      p: '{
+          octet: '0,
+          octet_n: '0,
+          crc: '1,
+          len: '0,
+          ovr: 1'b0,
+          lv: 1'b0,
+          wp_lap: 1'b0,
+          wp: '0
+      }
   };
 
   assign ctx_wr_en   = !init_q || s6_q.valid;
@@ -444,6 +453,7 @@ module mdh_rx_engine
   always_comb begin
     wp_mirror_entry.stopped = !init_q || (s6_ctx.l.state == RxStopped);
     wp_mirror_entry.wp = init_q ? s6_ctx.p.wp[RegionWordW+1:2] : '0;
+    wp_mirror_entry.lap = init_q && s6_ctx.p.wp_lap;
   end
   assign wp_mirror.wr_data = wp_mirror_entry;
 

@@ -3,28 +3,28 @@
 module mdh_rx_frame
   import mdh_pkg::*;
 (
-  input  logic                      tok_i,
-  input  cmd_op_e                   tok_op_i,
-  input  rx_cfg_t                   cfg_i,
-  input  logic    [RegionWordW-1:0] rp_i,         // rp mirror: oldest word the DMA has not freed
-  input  rx_p_t                     p_i,
-  input  logic    [            7:0] commit_i,
-  input  logic    [            3:0] commit_n_i,
-  input  logic                      was_open_i,
-  input  logic                      ev_flag_i,
-  input  logic                      ev_abort_i,
-  input  logic                      any_ev_i,
-  output rx_p_t                     p_o,
+  input logic tok_i,
+  input cmd_op_e tok_op_i,
+  input rx_cfg_t cfg_i,
+  input rx_rp_mirror_t rp_i,  // rp mirror: oldest word the DMA has not freed
+  input rx_p_t p_i,
+  input logic [7:0] commit_i,
+  input logic [3:0] commit_n_i,
+  input logic was_open_i,
+  input logic ev_flag_i,
+  input logic ev_abort_i,
+  input logic any_ev_i,
+  output rx_p_t p_o,
   // Pool writes of this byte: a data octet and/or a status word.
-  output logic                      data_wr_o,
-  output logic    [  PoolAddrW-1:0] data_addr_o,
-  output logic    [           31:0] data_o,
-  output logic    [            3:0] data_be_o,
-  output logic                      stat_wr_o,
-  output logic    [  PoolAddrW-1:0] stat_addr_o,
-  output logic    [           31:0] stat_o,
-  output logic                      lost_o,       // a frame ended with no room for its status
-  output logic                      svc_o         // ask the DMA for service
+  output logic data_wr_o,
+  output logic [PoolAddrW-1:0] data_addr_o,
+  output logic [31:0] data_o,
+  output logic [3:0] data_be_o,
+  output logic stat_wr_o,
+  output logic [PoolAddrW-1:0] stat_addr_o,
+  output logic [31:0] stat_o,
+  output logic lost_o,  // a frame ended with no room for its status
+  output logic svc_o  // ask the DMA for service
 );
   localparam int unsigned SizeW = RegionWordW + 1;
 
@@ -37,19 +37,19 @@ module mdh_rx_frame
   assign thresh_w = (cfg_i.thresh != '0) ? cfg_i.thresh
       : ((cfg_i.pool_units >= (UnitW + 1)'(16)) ? 5'd16 : 5'(cfg_i.pool_units));
   assign max_len = (cfg_i.max_len != '0) ? cfg_i.max_len : '1;
-  assign fcs_min = cfg_i.fcs32 ? LenW'(5) : LenW'(3);
-
-  // Words in use between the DMA's rp and a word pointer, modulo the region.
-  function automatic logic [SizeW-1:0] fill(logic [RegionWordW-1:0] wp, logic [RegionWordW-1:0] rp,
-                                            logic [SizeW-1:0] size);
+  assign fcs_min = cfg_i.fcs32 ? LenW'(5) : LenW'(3);  // Words in use between the DMA's rp and a word pointer; the laps tell a full
+  // region (equal indices, laps differ) from an empty one, so every word is usable.
+  function automatic logic [SizeW-1:0] fill(logic wlap, logic [RegionWordW-1:0] wp,
+                                            rx_rp_mirror_t rp, logic [SizeW-1:0] size);
     logic [SizeW-1:0] diff;
-    diff = SizeW'(wp) - SizeW'(rp);
-    return (wp >= rp) ? diff : diff + size;
+    diff = SizeW'(wp) - SizeW'(rp.rp);
+    return (wlap == rp.lap) ? diff : diff + size;
   endfunction
 
-  function automatic logic [RegionWordW-1:0] next_word(logic [RegionWordW-1:0] w,
-                                                       logic [SizeW-1:0] size);
-    return (SizeW'(w) + SizeW'(1) >= size) ? '0 : w + RegionWordW'(1);
+  // The next word of the region, {lap, index}: the lap toggles at the wrap.
+  function automatic logic [RegionWordW:0] next_word(logic lap, logic [RegionWordW-1:0] w,
+                                                     logic [SizeW-1:0] size);
+    return (SizeW'(w) + SizeW'(1) >= size) ? {~lap, RegionWordW'(0)} : {lap, w + RegionWordW'(1)};
   endfunction
 
   function automatic logic [PoolAddrW-1:0] pool_addr(logic [UnitW-1:0] base,
@@ -64,9 +64,11 @@ module mdh_rx_frame
     logic [7:0] octet;
     logic octet_done;
     logic [RegionWordW-1:0] word;
+    logic lap;
     logic [1:0] lane;
     logic exists, non_octet, fcs_bad, len_short;
     logic [RegionWordW-1:0] stat_word;
+    logic stat_lap;
     logic [31:0] status;
 
     p = p_i;
@@ -74,6 +76,7 @@ module mdh_rx_frame
     fcs_bad = 1'b0;
     len_short = 1'b0;
     stat_word = '0;
+    stat_lap = 1'b0;
     status = '0;
     data_wr_o = 1'b0;
     data_addr_o = '0;
@@ -85,6 +88,7 @@ module mdh_rx_frame
     lost_o = 1'b0;
     svc_o = 1'b0;
     word = p.wp[RegionWordW+1:2];
+    lap = p.wp_lap;
     lane = p.wp[1:0];
 
     // Committed bits belong to the frame open at the start of the byte.
@@ -105,21 +109,21 @@ module mdh_rx_frame
     if (octet_done && !tok_i) begin
       if (p.len >= max_len) begin
         p.lv = 1'b1;  // past MAX_LEN: counted as a violation, not stored
-      end else if (!p.ovr) begin
-        // A new word needs itself plus one word kept for the status.
-        if (lane != 2'd0 || (size_w - fill(word, rp_i, size_w)) >= SizeW'(2)) begin
+      end else if (!p.ovr) begin  // A new word needs itself and one word kept for the status.
+        if (lane != 2'd0 || (size_w - fill(lap, word, rp_i, size_w)) >= SizeW'(2)) begin
           data_wr_o = 1'b1;
           data_addr_o = pool_addr(cfg_i.pool_base, word);
           data_o = 32'(octet) << (8 * lane);
           data_be_o = (lane == 2'd0) ? 4'hF : (4'b0001 << lane);  // lane 0 zeroes the pad
           p.len = p.len + LenW'(1);
           if (lane == 2'd3) begin
-            word  = next_word(word, size_w);
+            {lap, word} = next_word(lap, word, size_w);
             // A completed word: ask for service while at or above the threshold.
-            svc_o = (fill(word, rp_i, size_w) >= SizeW'(thresh_w));
+            svc_o = (fill(lap, word, rp_i, size_w) >= SizeW'(thresh_w));
           end
           lane = lane + 2'd1;
           p.wp = {word, lane};
+          p.wp_lap = lap;
         end else begin
           p.ovr = 1'b1;
         end
@@ -144,12 +148,13 @@ module mdh_rx_frame
       end
       status[StOverrun] = p.ovr;
       status[StErr] = |status[StOverrun:StFcsErr];
-      stat_word = (lane == 2'd0) ? word : next_word(word, size_w);
-      if (lane != 2'd0 || fill(word, rp_i, size_w) < size_w) begin
+      {stat_lap, stat_word} = (lane == 2'd0) ? {lap, word} : next_word(lap, word, size_w);
+      if (lane != 2'd0 || fill(lap, word, rp_i, size_w) < size_w) begin
         stat_wr_o = 1'b1;
         stat_addr_o = pool_addr(cfg_i.pool_base, stat_word);
         stat_o = status;
-        p.wp = {next_word(stat_word, size_w), 2'b00};
+        {p.wp_lap, p.wp[RegionWordW+1:2]} = next_word(stat_lap, stat_word, size_w);
+        p.wp[1:0] = 2'b00;
         svc_o = 1'b1;
       end else begin
         lost_o = 1'b1;
@@ -165,7 +170,10 @@ module mdh_rx_frame
       p.len = '0;
       p.ovr = 1'b0;
       p.lv = 1'b0;
-      if (tok_i && tok_op_i == CmdReset) p.wp = '0;
+      if (tok_i && tok_op_i == CmdReset) begin
+        p.wp = '0;
+        p.wp_lap = 1'b0;
+      end
     end
     p_o = p;
   end

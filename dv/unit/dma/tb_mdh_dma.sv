@@ -245,11 +245,13 @@ module tb_mdh_dma;
 
   frame_t exp_q[NCh][$];  // frames in the pool or on their way, per channel
   int eng_wp[NCh], eng_rp_seen[NCh], frames_made[NCh];
+  bit eng_lap[NCh];  // wp lap, as the engine's mirror carries it
   bit eng_active[NCh], eng_pause[NCh];
   logic [31:0] eng_words[NCh][$];
   int rr = 0, rp_rd_chan = 0;
   bit mir_pend = 0, req_pend = 0;
   int mir_chan, mir_wp;
+  bit mir_lap;
 
   function automatic frame_t make_frame(int c);
     frame_t f;
@@ -278,6 +280,7 @@ module tb_mdh_dma;
       rx_rp_mirror.rd_en <= 1'b0;
       for (int c = 0; c < NCh; c++) begin
         eng_wp[c] = 0;
+        eng_lap[c] = 0;
         eng_rp_seen[c] = 0;
         eng_active[c] = 0;
         frames_made[c] = 0;
@@ -298,13 +301,13 @@ module tb_mdh_dma;
       if (mir_pend) begin
         rx_wp_mirror.wr_en   <= 1'b1;
         rx_wp_mirror.wr_chan <= ChanW'(mir_chan);
-        rx_wp_mirror.wr_data <= '{stopped: 1'b0, wp: RegionWordW'(mir_wp)};
+        rx_wp_mirror.wr_data <= '{stopped: 1'b0, lap: mir_lap, wp: RegionWordW'(mir_wp)};
       end else if (clr_req >= 0) begin
         rx_wp_mirror.wr_en <= 1'b1;
         rx_wp_mirror.wr_chan <= ChanW'(clr_req);
         // Channel reset (wp := 0), or the engine stopped (same wp, stopped set).
         rx_wp_mirror.wr_data <= clr_stop ?
-        '{stopped: 1'b1, wp: RegionWordW'(eng_wp[clr_req])}
+        '{stopped: 1'b1, lap: eng_lap[clr_req], wp: RegionWordW'(eng_wp[clr_req])}
         : '0;
         clr_req  = -1;
         clr_done = 1;
@@ -349,11 +352,13 @@ module tb_mdh_dma;
             rx_pool_wr.data <= w;
             rx_pool_wr.be <= 4'hF;
             rx_pool_wr.tag <= last;
+            if (eng_wp[c] + 1 == rsize(c)) eng_lap[c] = !eng_lap[c];
             eng_wp[c] = (eng_wp[c] + 1 == rsize(c)) ? 0 : eng_wp[c] + 1;
             fill = (eng_wp[c] - eng_rp_seen[c] + rsize(c)) % rsize(c);
             mir_pend = 1;
             mir_chan = c;
             mir_wp = eng_wp[c];
+            mir_lap = eng_lap[c];
             req_pend = last || (fill >= ((thresh[c] != 0) ? thresh[c] : ((unit_cnt[c] < 16) ?
                 unit_cnt[c] : 16)));
             if (last) eng_active[c] = 0;
@@ -847,6 +852,7 @@ module tb_mdh_dma;
     eng_words[c].delete();
     eng_active[c] = 0;
     eng_wp[c] = 0;
+    eng_lap[c] = 0;
     eng_rp_seen[c] = 0;
     clr_done = 0;
     clr_req = c;

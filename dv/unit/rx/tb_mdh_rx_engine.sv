@@ -145,6 +145,7 @@ module tb_mdh_rx_engine;
   logic [31:0] pool_mem[PoolWords];
   bit pool_tag[PoolWords];
   logic [RegionWordW-1:0] rp_tab[C];
+  bit rp_lap[C], wp_lap[C];
   logic [RegionWordW-1:0] wp_tab[C];
   rx_rp_mirror_t rp_rd_q;
 
@@ -154,8 +155,12 @@ module tb_mdh_rx_engine;
       for (int b = 0; b < 4; b++) if (pool.be[b]) pool_mem[pool.addr][8*b+:8] <= pool.data[8*b+:8];
       pool_tag[pool.addr] <= pool.tag;
     end
-    if (wp_mirror.wr_en) wp_tab[wp_mirror.wr_chan] <= wp_mirror.wr_data.wp;
-    if (rp_mirror.rd_en) rp_rd_q.rp <= rp_tab[rp_mirror.rd_chan];
+    if (wp_mirror.wr_en) begin
+      wp_tab[wp_mirror.wr_chan] <= wp_mirror.wr_data.wp;
+      wp_lap[wp_mirror.wr_chan] <= wp_mirror.wr_data.lap;
+    end
+    if (rp_mirror.rd_en)
+      rp_rd_q <= '{lap: rp_lap[rp_mirror.rd_chan], rp: rp_tab[rp_mirror.rd_chan]};
   end
   assign rp_mirror.rd_data = rp_rd_q;
 
@@ -167,20 +172,24 @@ module tb_mdh_rx_engine;
   task automatic drain(int c);
     int base, size;
     logic [RegionWordW-1:0] rp;
+    bit lap;
     logic [31:0] w;
     base = chan_base[c] * 4;
     size = chan_units[c] * 4;
     rp   = rp_tab[c];
-    while (rp != wp_tab[c]) begin
+    lap  = rp_lap[c];
+    while (rp != wp_tab[c] || lap != wp_lap[c]) begin
       w = pool_mem[base+int'(rp)];
       if (pool_tag[base+int'(rp)]) begin
         check_frame(c, w);
       end else begin
         for (int b = 0; b < 4; b++) rx_cur[c].push_back(w[8*b+:8]);
       end
+      if (int'(rp) + 1 == size) lap = !lap;
       rp = (int'(rp) + 1 == size) ? '0 : rp + 1'b1;
     end
     rp_tab[c] = rp;
+    rp_lap[c] = lap;
   endtask
 
   task automatic check_frame(int c, logic [31:0] status);
@@ -331,6 +340,8 @@ module tb_mdh_rx_engine;
     end
     for (int c = 0; c < int'(C); c++) begin
       rp_tab[c] = '0;
+      rp_lap[c] = 0;
+      wp_lap[c] = 0;
       wp_tab[c] = '0;
     end
     // Channel c on highway c % 2: a 32-slot superchannel, Nx56 and random masks.
