@@ -472,8 +472,11 @@ command executor at R6.
 Pool writes. The first octet of a word is written as a whole word with zeros
 in the other lanes and later octets as single bytes, so pad bytes are zero. At
 a frame close the engine writes the status word (tag = 1) in the next word and
-moves ``wp`` to the word after it. A new data word is started only if, with it,
-one word is still free for the status word; a frame that runs out of space stops
+moves ``wp`` to the word after it. Receive pointers carry a lap bit that
+toggles at each wrap of the region, so equal indices with different laps mean
+full and every word of the region is usable. A new data word is started only if,
+with it, one word is still free for the status word (a region of W words holds
+at most W - 1 data words of a frame and its status word); a frame that runs out of space stops
 storing and closes with OVERRUN; a frame that finds no room even for its status
 word is LOST. A byte causes zero, one or two writes (octet; octet and status
 word), queued in the 16-deep pool write queue, which drains one write per
@@ -581,7 +584,9 @@ pool, then STOPPED once the pool is empty (the command executor sends this
 token only after the DMA has reported that it fetches no more frames). Abort: send the
 abort now if in DATA or FCS (that frame counts as sent), then ``rp`` := the wp
 mirror (the rest of the pool is dropped) and STOPPED. Reset: fresh context
-(``rp`` := 0, ``sent`` := 0, STOPPED).
+(``rp`` := 0, ``sent`` := 0, STOPPED); bits already in the accumulator still go
+out, so the symbol on the line is finished (a frame cut by a reset then ends in
+idle, which the far end sees as an abort or a bad frame).
 
 Buffer manager (``mdh_bufmgr``)
 -------------------------------
@@ -611,7 +616,7 @@ frame's data is its status. Transmit: the DMA writes a tagged header word
 the length.
 
 Pointers and mirrors. Each pointer has one owner and a mirror that only the
-owner writes, read by the peer:
+owner writes, read by the peer (receive pointers with their lap bit):
 
 ================  ================================  ===================================
 Mirror            Written by, when                  Holds
@@ -704,7 +709,9 @@ Receive plan (D3), first that applies:
 
 1. no current descriptor: promote next if valid; else fetch the head (2-beat
    read) unless the last fetch found ``OWN`` = 0 and no kick came: then park
-   (RING_EMPTY once);
+   (RING_EMPTY once per park, whether or not data are waiting: software learns
+   that the ring ran dry; a kick that finds the ring still empty parks again and
+   posts it again);
 2. words below the wp mirror: write up to ``min(16, available, to the region
    wrap)`` words to the buffer, ending early at a status word. Words beyond the
    buffer's ``SIZE`` are read out of the pool without a bus write (truncating);

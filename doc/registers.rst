@@ -204,7 +204,8 @@ Type   Name              ``INFO``
 =====  ================  ==================================================================
 1      ``FRAME_DONE``    [11:0] ring index of the descriptor written, [15] receive error
                          summary (status ``ERR``)
-2      ``RING_EMPTY``    0: the head descriptor was not owned; the channel waits for kick
+2      ``RING_EMPTY``    0: the head descriptor was not owned (also with no data waiting);
+                         the channel parks until a kick; posted at each park
 3      ``UNDERRUN``      [7:0] the frame's number in the channel's sent count (transmit):
                          the frame was aborted on the line
 4      ``LOST``          0 (receive): a frame found no pool space for its status
@@ -212,7 +213,8 @@ Type   Name              ``INFO``
 6      ``CMD_DONE``      [2:0] ``OP``; posted when the command's effect is complete
                          (``architecture.rst``, Registers and events)
 7      ``MAP_SWAPPED``   0; ``CHAN`` = highway, ``DIR`` = map direction
-8      ``LOA``           [0] 1 loss of alignment declared, 0 alignment recovered
+8      ``LOA``           [0] 1 alignment lost (three bad frames, or CLK_LOSS), 0 alignment
+                         gained (also the first alignment after reset)
 9      ``CLK_LOSS``      [0] 1 no words for 25.6 us (minimal 102 us), 0 words again
 10     ``TXF_UFL``       0; transmit FIFO underflow on highway ``CHAN``
 11     ``OVERFLOW``      number of events not written (saturating at 65,535)

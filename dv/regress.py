@@ -94,30 +94,48 @@ def main():
     record("selftest_bfm", simv is not None and
            run([simv, "+dir=" + os.path.join(BUILD, "selftest_bfm")], log) == 0, log)
 
-    # Unit tests.
+    # Build every simulator in parallel (each Verilator run uses a few jobs), then run.
+    builds = []
     for name, top, flist, cfg, runs in UNITS:
-        if cfg not in configs or not os.path.exists(os.path.join(ROOT, flist)):
-            continue
-        simv = build(name, top, ["rtl/mdh_%s.f" % cfg, "rtl/mdh_sva.f", flist], args.jobs)
-        for seed in runs:
-            log = os.path.join(BUILD, name, "run_seed%d.log" % seed)
-            ok = simv is not None and run(
-                [simv, "+seed=%d" % seed, "+verilator+seed+%d" % seed], log) == 0
-            if simv is None:
-                log = os.path.join(BUILD, name, "build.log")
-            record("%s seed %d" % (name, seed), ok, log)
-
-    # Top-level cases: build the harness per configuration, then run cases in parallel.
-    jobs = []
+        if cfg in configs and os.path.exists(os.path.join(ROOT, flist)):
+            builds.append((name, top, ["rtl/mdh_%s.f" % cfg, "rtl/mdh_sva.f", flist]))
+    tops = []
     for cfg in configs:
         cases = args.cases.split() if args.cases else TOP_CASES.get(cfg, [])
-        if not cases:
+        if cases:
+            tops.append((cfg, cases))
+            builds.append(("tb_" + cfg, "tb_mdh_top",
+                           ["rtl/mdh_%s.f" % cfg, "rtl/mdh_sva.f", "dv/tb/tb.f"]))
+    per = max(2, args.jobs // 3)
+    with cf.ThreadPoolExecutor(max_workers=3) as ex:
+        sims = dict(zip([b[0] for b in builds],
+                        ex.map(lambda b: build(b[0], b[1], b[2], per), builds)))
+
+    # Unit tests.
+    unit_jobs = []
+    for name, top, flist, cfg, runs in UNITS:
+        if name not in sims:
             continue
-        name = "tb_" + cfg
-        simv = build(name, "tb_mdh_top", ["rtl/mdh_%s.f" % cfg, "rtl/mdh_sva.f", "dv/tb/tb.f"],
-                     args.jobs)
+        for seed in runs:
+            unit_jobs.append((name, seed, sims[name]))
+
+    def unit_one(name, seed, simv):
         if simv is None:
-            record(name + " build", False, os.path.join(BUILD, name, "build.log"))
+            return ("%s seed %d" % (name, seed), False, os.path.join(BUILD, name, "build.log"))
+        log = os.path.join(BUILD, name, "run_seed%d.log" % seed)
+        ok = run([simv, "+seed=%d" % seed, "+verilator+seed+%d" % seed], log) == 0
+        return ("%s seed %d" % (name, seed), ok, log)
+
+    with cf.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as ex:
+        for label, ok, log in ex.map(lambda j: unit_one(*j), unit_jobs):
+            record(label, ok, log)
+
+    # Top-level cases.
+    jobs = []
+    for cfg, cases in tops:
+        simv = sims.get("tb_" + cfg)
+        if simv is None:
+            record("tb_%s build" % cfg, False, os.path.join(BUILD, "tb_" + cfg, "build.log"))
             continue
         for case in cases:
             jobs.append((cfg, case, simv))

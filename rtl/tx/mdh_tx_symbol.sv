@@ -105,7 +105,10 @@ module mdh_tx_symbol
     if (tok_i) begin
       case (tok_op_i)
         CmdReset: begin
+          // Bits already in the accumulator finish their symbol on the line.
           c = '0;
+          c.acc = ctx_i.acc;
+          c.acc_n = ctx_i.acc_n;
           c.state = TxStopped;
           c.crc = '1;
           done_o = 1'b1;
