@@ -7,7 +7,7 @@ BUILD := build
 VFLAGS := --timescale 1ns/1ps -Wall rtl/lint/mdh.vlt
 PY := python3
 
-.PHONY: all lint elab test sim unit selftest clean
+.PHONY: all lint elab test sim fullload clean
 all: lint test elab
 
 lint:
@@ -38,8 +38,11 @@ $(BUILD):
 test: | $(BUILD)
 	@$(PY) dv/regress.py test --configs "$(CFGS)" --jobs $(JOBS)
 
+fullload: | $(BUILD)
+	@$(PY) dv/regress.py test --configs linecard --cases "fullload fullload_1024 fullload_bunch" --top-only --jobs $(JOBS)
+
 sim: | $(BUILD)
-	@$(PY) dv/regress.py test --configs linecard --cases ref30 --jobs $(JOBS)
+	@$(PY) dv/regress.py test --configs linecard --cases ref30 --top-only --jobs $(JOBS)
 
 clean:
 	rm -rf $(BUILD)

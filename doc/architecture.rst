@@ -562,6 +562,11 @@ enters SKIP, in which every request moves ``rp`` past all the frame's bytes
 already present (one add and one compare, no loop) until the frame's remaining
 octets are consumed; then IDLE. The frame counts as sent.
 
+Line down. Each request carries ``line_ok`` (the slot will reach the line:
+highway ALIGNED and ``CTRL.ENABLE`` set). The engine starts no frame on a
+request without it, flags sent then do not count toward ``MIN_FLAGS``, and a
+frame in DATA whose line goes down ends like an underrun (abort, UNDERRUN).
+
 Sent frames. At each closing flag or underrun abort the engine increments
 ``sent`` and writes it with ``rp`` into the rp mirror; the DMA returns one
 descriptor per sent frame, in ring order (below), so ``OWN`` = 0 on a transmit

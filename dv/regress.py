@@ -30,11 +30,28 @@ UNITS = [
     ("unit_regs_minimal", "tb_mdh_regs", "dv/unit/regs/tb.f", "minimal", [3]),
 ]
 
-# Top-level cases run per configuration (the rest run with `--cases`).
-TOP_CASES = {
-    "linecard": ["rx_one", "ref30"],
-    "minimal": ["rx_one"],
-}
+# Top-level cases: every case of a configuration except the long full-load runs,
+# which `make fullload` runs (and `--cases` selects explicitly).
+LONG_CASES = ("fullload",)
+KNOWN = os.path.join(ROOT, "dv", "tests", "known_failures.txt")
+
+
+def known_failures():
+    """Items expected to fail, each with its reason (doc/known_issues.rst)."""
+    known = {}
+    if os.path.exists(KNOWN):
+        for line in open(KNOWN):
+            line = line.split("#", 1)[0].strip()
+            if line:
+                name, _, reason = line.partition(":")
+                known[name.strip()] = reason.strip()
+    return known
+
+
+def list_cases(cfg):
+    out = subprocess.run([sys.executable, "dv/run.py", "list", "--config", cfg], cwd=ROOT,
+                         capture_output=True, text=True)
+    return [c for c in out.stdout.split() if not c.startswith(LONG_CASES)]
 
 
 def run(cmd, log, cwd=ROOT, timeout=1800):
@@ -74,34 +91,45 @@ def main():
     ap.add_argument("--configs", default="linecard minimal")
     ap.add_argument("--cases", default="")
     ap.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    ap.add_argument("--top-only", action="store_true", help="only the top-level cases")
     args = ap.parse_args()
     configs = args.configs.split()
     os.makedirs(BUILD, exist_ok=True)
     results = []
     t0 = time.time()
+    known = known_failures()
 
     def record(name, ok, log):
+        # A known failure still runs; it is reported, and it fails the run if it passes
+        # (so the list is kept true).
+        if name in known:
+            results.append((name, not ok))
+            print(("KNOWN " if not ok else "XPASS ") + name + "  (" + known[name] + ")",
+                  flush=True)
+            return
         results.append((name, ok))
         print(("PASS " if ok else "FAIL ") + name, flush=True)
         if not ok:
             print(tail(log), flush=True)
 
     # Environment self-tests.
+    units = [] if args.top_only else UNITS
     log = os.path.join(BUILD, "selftest_model.log")
-    record("selftest_model", run([sys.executable, "dv/run.py", "selftest"], log) == 0, log)
-    simv = build("selftest_bfm", "tb_bfm_selftest", ["dv/tb/tb_bfm_selftest.f"], args.jobs)
-    log = os.path.join(BUILD, "selftest_bfm", "run.log")
-    record("selftest_bfm", simv is not None and
-           run([simv, "+dir=" + os.path.join(BUILD, "selftest_bfm")], log) == 0, log)
+    if not args.top_only:
+        record("selftest_model", run([sys.executable, "dv/run.py", "selftest"], log) == 0, log)
+        simv = build("selftest_bfm", "tb_bfm_selftest", ["dv/tb/tb_bfm_selftest.f"], args.jobs)
+        log = os.path.join(BUILD, "selftest_bfm", "run.log")
+        record("selftest_bfm", simv is not None and
+               run([simv, "+dir=" + os.path.join(BUILD, "selftest_bfm")], log) == 0, log)
 
     # Build every simulator in parallel (each Verilator run uses a few jobs), then run.
     builds = []
-    for name, top, flist, cfg, runs in UNITS:
+    for name, top, flist, cfg, runs in units:
         if cfg in configs and os.path.exists(os.path.join(ROOT, flist)):
             builds.append((name, top, ["rtl/mdh_%s.f" % cfg, "rtl/mdh_sva.f", flist]))
     tops = []
     for cfg in configs:
-        cases = args.cases.split() if args.cases else TOP_CASES.get(cfg, [])
+        cases = args.cases.split() if args.cases else list_cases(cfg)
         if cases:
             tops.append((cfg, cases))
             builds.append(("tb_" + cfg, "tb_mdh_top",
@@ -113,7 +141,7 @@ def main():
 
     # Unit tests.
     unit_jobs = []
-    for name, top, flist, cfg, runs in UNITS:
+    for name, top, flist, cfg, runs in units:
         if name not in sims:
             continue
         for seed in runs:
@@ -158,9 +186,11 @@ def main():
         for cfg, case, ok, log in ex.map(lambda j: one(*j), jobs):
             record("%s %s" % (cfg, case), ok, log)
 
-    npass = sum(1 for _, ok in results if ok)
-    nfail = len(results) - npass
+    nknown = sum(1 for name, ok in results if ok and name in known)
+    npass = sum(1 for name, ok in results if ok and name not in known)
+    nfail = len(results) - npass - nknown
     print("time %.0f s" % (time.time() - t0))
+    print("%d known failures (dv/tests/known_failures.txt)" % nknown)
     print("%d passed, %d failed" % (npass, nfail))
     return 0 if nfail == 0 else 1
 
