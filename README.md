@@ -48,9 +48,25 @@ Configurations are chosen by file list: `rtl/mdh_linecard.f`, `rtl/mdh_minimal.f
 
 ## Measured results
 
-| Figure | Value | Command |
-|---|---|---|
-| receive engine unit test | see below | `make test` (`unit_rx_*`) |
+Full load, line-card, 16 highways x 128 timeslots all carrying back-to-back frames
+for 20 ms of line time, host memory stalling each offered beat with probability
+0.5 and acknowledging 1 to 3 cycles later, 100 map changes during the run
+(`make fullload`; figures from `build/linecard/<case>/out/figures.txt` and the
+checker's latency over every received frame):
 
-Figures are filled in from the runs recorded in `doc/known_issues.rst` and below
-as the tests that measure them pass.
+| Case | Frames checked | Overrun / underrun / lost | Master busy | Worst closing flag to status | Limit |
+|---|---|---|---|---|---|
+| `fullload`: 464 channels (2 to 32 slots), 32..1,500 octets | 729 rx latencies | 0 / 0 / 0 | 24.9 % | 6.1 us | < 40 %, <= 250 us |
+| `fullload_1024`: 1,024 channels of 2 slots | 1,185 rx latencies | 0 / 0 / 0 | 32.3 % | 38.6 us | < 40 %, <= 250 us |
+| `fullload_bunch`: 1,024 channels, 32-octet frames, closes bunched in one 125 us | 9,216 rx latencies | 0 / 0 / 0 | 41.4 % (not a target) | 182.9 us | <= 250 us |
+| `ref30`: the 30-channel reference case, both directions (`make sim`) | 120 rx latencies | 0 / 0 / 0 | - | 4.7 us | - |
+
+Every received ring and decoded transmit line in these runs matches the
+reference model frame for frame; the one difference the checker reports is the
+receive RING_EMPTY event (see `doc/known_issues.rst`). Unchanged channels lose
+no frame across the map changes (the checker compares every channel). The
+32-octet-only load exceeds 40 % as the budget in `doc/architecture.rst`
+predicts (36 to 49 %); it is not one of the requirement's targets.
+
+Not run yet: synthesis and static timing (`make synth`), coverage, formal,
+mutants, layout.
