@@ -133,7 +133,7 @@ Interface                From -> to                  What crosses
 =======================  ==========================  ===========================================
 ``mdh_stream_if``        generic valid/ready         typed payload (used by the rows below)
 ``rx_word``              afifo -> rx_engine          {slot group, frame start, aligned, 4 bytes}
-``tx_req``/``tx_byte``   afifo <-> tx_engine         {slot, frame start} / {byte}
+``tx_req``/``tx_byte``   afifo <-> tx_engine         {slot, frame start, line_ok} / {byte}
 ``mdh_map_if``           tsmap <-> engine            read {hwy, slot} -> {chan, mask, en}; swap
 ``mdh_poolwr_if``        engine/dma -> bufmgr        {addr, data, byte enable, tag}
 ``mdh_poolrd_if``        engine/dma <-> bufmgr       {addr} -> {data, tag}, 2-cycle latency
@@ -226,7 +226,9 @@ pipeline forwards at every distance. While not ALIGNED the shifter keeps the
 flywheel running and substitutes 0xFF for every byte: each channel on the
 highway then sees seven ones, aborts its frame in flight (reported with ABORT)
 and hunts; words keep flowing, so receive swaps still happen. If the bit clock
-stops, nothing arrives; the core's per-highway watchdog (no word for
+stops, nothing arrives; the core's per-highway watchdog (armed by the
+highway's first word after reset, so a framer that starts late or a highway left
+unclocked only reads ``CLK_OK`` = 0; then no word for
 ``ClkLossCycles``: 2,048 cycles = 25.6 us in line-card, 8,192 = 102 us in
 minimal, more than four word times in each) raises CLK_LOSS once (the highway counts as not aligned from then on, so LOA
 with ``INFO`` = 1 is posted too) and drives force-hunt, so when the clock returns the highway starts in HUNT and its first
@@ -353,7 +355,7 @@ R6     Q5                                 write back                            
                                                                                            service request
 =====  =================================  ===============================================  ====================
 
-Context entry (per channel, 88 bits, three 32-bit RAM columns). Each field
+Context entry (per channel, 89 bits, three 32-bit RAM columns). Each field
 belongs to one group, and each group to the stage that computes it:
 
 ============  =====  =======  ==========================================================
@@ -371,6 +373,7 @@ Field         Bits   Group    Meaning
 ``ovr``       1      P        frame ran out of pool space (overrun)
 ``lv``        1      P        frame exceeded ``MAX_LEN`` (length violation)
 ``wp``        14     P        pool write pointer: word [13:2] and byte [1:0] in the region
+``wp_lap``    1      P        toggles at each wrap of ``wp`` (full versus empty)
 ============  =====  =======  ==========================================================
 
 Bit processing. A transmitter stuffs a 0 after five ones, so six ones can only
@@ -590,8 +593,8 @@ token only after the DMA has reported that it fetches no more frames). Abort: se
 abort now if in DATA or FCS (that frame counts as sent), then ``rp`` := the wp
 mirror (the rest of the pool is dropped) and STOPPED. Reset: fresh context
 (``rp`` := 0, ``sent`` := 0, STOPPED); bits already in the accumulator still go
-out, so the symbol on the line is finished (a frame cut by a reset then ends in
-idle, which the far end sees as an abort or a bad frame).
+out, so the symbol on the line is finished, and a frame cut in DATA or FCS is
+followed by the abort 0xFE, so no flag can close it.
 
 Buffer manager (``mdh_bufmgr``)
 -------------------------------
@@ -626,8 +629,8 @@ owner writes, read by the peer (receive pointers with their lap bit):
 ================  ================================  ===================================
 Mirror            Written by, when                  Holds
 ================  ================================  ===================================
-``rx_wp_mirror``  rx engine R6, every write-back    word pointer, ``stopped``
-``rx_rp_mirror``  DMA, when a service's words have  word pointer
+``rx_wp_mirror``  rx engine R6, every write-back    word pointer, lap, ``stopped``
+``rx_rp_mirror``  DMA, when a service's words have  word pointer, lap
                   left the pool (completion)
 ``tx_wp_mirror``  DMA pool writer, per word landed  word pointer (committed, in order)
 ``tx_rp_mirror``  tx engine T9                      byte pointer, ``sent`` (8), ``stopped``
@@ -655,6 +658,8 @@ one channel in one cycle are resolved in one update.
 Event                                           Action
 ==============================================  ====================================================
 engine request, not queued, not parked/error    push, ``queued``
+tx engine request, parked (ring empty)          unpark, push: a sent frame's write-back is due (the
+                                                DMA still fetches nothing until a kick)
 engine request or kick, queued                  ``dirty``
 DMA done(more or dirty)                         ``dirty`` := 0, push again (stays ``queued``)
 DMA done(neither)                               ``queued`` := 0
@@ -714,7 +719,7 @@ Receive plan (D3), first that applies:
 
 1. no current descriptor: promote next if valid; else fetch the head (2-beat
    read) unless the last fetch found ``OWN`` = 0 and no kick came: then park
-   (RING_EMPTY once per park, whether or not data are waiting: software learns
+   (RING_EMPTY once per ring-empty park, whether or not data are waiting: software learns
    that the ring ran dry; a kick that finds the ring still empty parks again and
    posts it again);
 2. words below the wp mirror: write up to ``min(16, available, to the region
@@ -735,7 +740,10 @@ Transmit plan (D3), first that applies:
 1. ``sent`` (tx rp mirror) differs from ``wb``: write back the descriptor at the
    tail (one beat, ``SEL`` = 4'b1000, ``OWN`` = 0) and, if ``FRAME_EV``, post
    FRAME_DONE fenced on it; tail and ``wb`` advance;
-2. no current descriptor: promote next or fetch the head (as receive);
+2. no current descriptor: promote next or fetch the head (as receive). A
+   descriptor is fetched only while fetched minus returned is below the ring
+   size, because frames in the pool may hold a whole ring and a descriptor must
+   not be read again before its previous lap has been written back;
 3. header not written and a word free: write the header word into the pool;
 4. frame words left and pool space: read up to ``min(16, words left, free,
    to the region wrap)`` words, when the response buffer has credit;
@@ -892,14 +900,14 @@ RAM                 line-card (minimal)     Pts   Peak use                   SG1
 ==================  ======================  ====  =========================  ======================================
 rx map              4,096 x 19 (128 x 19)   1P    1 rd/cyc engine; sw, copy  3 x 1P_4096x8
 tx map              4,096 x 19 (128 x 19)   1P    same                       3 x 1P_4096x8
-rx context          1,024 x 88 (8 x 88)     2P    1 rd + 1 wr / cyc          3 x 2P_1024x32
+rx context          1,024 x 89 (8 x 89)     2P    1 rd + 1 wr / cyc          3 x 2P_1024x32
 tx context          1,024 x 104 (8 x 104)   2P    1 rd + 1 wr / cyc          4 x 2P_1024x32
 rx config           1,024 x 41 (8 x 41)     1P    1 rd/cyc; sw               1P_1024x64
 tx config           1,024 x 32 (8 x 32)     1P    1 rd/cyc; sw               1P_1024x32
 rx, tx dma config   1,024 x 60 (8 x 60)     1P    1 rd/cyc; sw               1P_1024x64 each
 rx, tx pool         4,096 x 32 (512 x 32)   1P    1/cyc engine + DMA         2 x 1P_4096x16 each (1P_512x32)
 pool tags           512 x 8 (64 x 8)        1P    with its pool (bit write)  1P_512x8 each
-rx wp, rx rp,       1,024 x 13/12/12/23     2P    1 wr + 1 rd / cyc, bypass  2P_1024x16 x 3, 2P_1024x32
+rx wp, rx rp,       1,024 x 14/13/12/23     2P    1 wr + 1 rd / cyc, bypass  2P_1024x16 x 3, 2P_1024x32
 tx wp, tx rp mirr.  (8 x ...)
 rx, tx dma state    1,024 x 128 (8 x 128)   1P    1 rd or 1 wr / cyc         2 x 1P_1024x64 each
 rx, tx req FIFO     1,024 x 10 (8 x 3)       2P    1 push + 1 pop / cyc       2P_1024x16 each

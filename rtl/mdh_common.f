@@ -31,7 +31,6 @@ rtl/buf/mdh_buf_mirror.sv
 rtl/buf/mdh_buf_svc_fifo.sv
 rtl/buf/mdh_buf_svc.sv
 rtl/buf/mdh_bufmgr.sv
-rtl/dma/mdh_dma_fifo2.sv
 rtl/dma/mdh_dma_flags.sv
 rtl/dma/mdh_dma_txbuf.sv
 rtl/dma/mdh_dma_rx_plan.sv
@@ -45,7 +44,6 @@ rtl/hwy/mdh_hwy_align.sv
 rtl/hwy/mdh_hwy_lane.sv
 rtl/hwy/mdh_hwy_bank.sv
 rtl/map/mdh_tsmap.sv
-rtl/regs/mdh_regs_fifo.sv
 rtl/regs/mdh_regs_glob.sv
 rtl/regs/mdh_regs.sv
 rtl/regs/mdh_cmd.sv

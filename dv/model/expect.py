@@ -225,20 +225,16 @@ def decode_rx(sc, lines, rx_cmds, shift=0.0, subst_alt=False):
 
 def pool_model(frames, o, sc, refill_idx):
     """Receive pool of one channel while its ring may be empty: returns
-    per frame (stored octets, overrun) or None for LOST, and the number of
-    ring-empty parks. The DMA is taken to drain at once while it holds a
-    descriptor for the frame."""
+    per frame (stored octets, overrun) or None for LOST, and the stream
+    positions of the ring-empty parks. The DMA is taken to drain at once
+    while it holds a descriptor for the frame."""
     rx = o['rx']
-    words = 4 * rx['units']
-    usable = words - 1          # word pointers modulo the region: one word stays free
-    thresh = rx['thresh'] or min(16, rx['units'])
+    words = 4 * rx['units']     # pointers carry a lap bit: every word of the region is usable
     given = rx['desc_limit']
     refills = sorted(refill_idx)
     ri = 0
     fill = 0
     ordinal = 0
-    parks = 0
-    in_episode = False
     out = []
     limit = rx['max_len'] or hdlc.MAX_COUNT
     for fr in frames:
@@ -251,39 +247,127 @@ def pool_model(frames, o, sc, refill_idx):
             while ri < len(refills) and refills[ri] <= pos:
                 given = None
                 fill = 0
-                in_episode = False
                 ri += 1
             if ovr:
                 continue
             if given is None or d < given:
                 stored = min(k + 4, n_store)
                 continue
-            if usable - fill >= 2:
+            # a new data word only if one word then stays free for the status
+            if words - fill >= 2:
                 fill += 1
                 stored = min(k + 4, n_store)
-                if fill >= thresh and not in_episode:
-                    parks += 1
-                    in_episode = True
             else:
                 ovr = True
         while ri < len(refills) and refills[ri] <= fr.end:
             given = None
             fill = 0
-            in_episode = False
             ri += 1
         if given is None or d < given:
             out.append((stored, ovr))
             ordinal += 1
-        elif usable - fill >= 1:
+        elif words - fill >= 1:
             fill += 1
-            if not in_episode:
-                parks += 1
-                in_episode = True
             out.append((stored, ovr))
             ordinal += 1
         else:
             out.append(None)
-    return out, parks
+    ends = [fr.end for fr, p in zip(frames, out) if p is not None]
+    first = frames[0].first if frames else None
+    return out, ring_parks(ends, first, rx['desc_limit'], [(r, True) for r in refill_idx])
+
+
+def ring_parks(ends, first, owned0, kicks):
+    """Receive ring-empty parks of one ring epoch (architecture, DMA engine,
+    receive plan item 1): the DMA parks, and posts RING_EMPTY, each time it
+    finds the head descriptor not owned, whether or not data are waiting: so
+    once when the ring runs dry after the last owned descriptor's frame, and
+    again for each kick that finds the ring still empty. ends: closing
+    positions of the frames that get a descriptor, in ring order; first: the
+    first frame's position (None: no frame); owned0: descriptors owned at
+    first (None: one per frame); kicks: (position, refill), refill True when
+    software gave the remaining descriptors. Returns the park positions."""
+    n = len(ends)
+    owned = n if owned0 is None else min(owned0, n)
+    parks = []
+    state = {'parked': False, 'consumed': 0, 'owned': owned, 'at': 0}
+    kicks = sorted(kicks)
+    ki = 0
+
+    def kick(pos, refill):
+        state['at'] = pos
+        if refill:
+            state['owned'] = n
+        if state['parked']:
+            # unparked and pushed: the kick makes the DMA fetch the head again
+            state['parked'] = False
+            if state['consumed'] >= state['owned']:
+                parks.append(pos)
+                state['parked'] = True
+
+    if first is None or n == 0 and owned0 is None:
+        return []
+    if owned == 0:
+        parks.append(first)                 # the first service finds no descriptor
+        state['parked'] = True
+    for end in ends:
+        while ki < len(kicks) and kicks[ki][0] <= end:
+            kick(*kicks[ki])
+            ki += 1
+        while state['consumed'] >= state['owned'] and ki < len(kicks):
+            kick(*kicks[ki])                # the frame waits in the pool for the refill
+            ki += 1
+        if state['consumed'] >= state['owned']:
+            break                           # never given a descriptor
+        pos = max(end, state['at'])
+        state['consumed'] += 1
+        if state['consumed'] == state['owned']:
+            parks.append(pos)               # the prefetch of the next one finds OWN = 0
+            state['parked'] = True
+    while ki < len(kicks):
+        kick(*kicks[ki])
+        ki += 1
+    return parks
+
+
+def sc_rx_cmds(sc, c):
+    return [(cmd['frame'], cmd['op'], cmd) for cmd in sc.cmds
+            if cmd['chan'] == c and cmd.get('dir', 'rx') == 'rx']
+
+
+def rx_epoch_parks(sc, c, epochs, n_epochs, err):
+    """Ring-empty parks of a channel without a pool model: per ring epoch
+    (a reset starts one, and clears the DMA state), the ring runs dry after
+    its last frame; a kick that finds it dry parks again."""
+    cap = sc.rx_cap[c]
+    cmds = sorted(sc_rx_cmds(sc, c), key=lambda x: x[0])
+    parks = []
+    for e in range(n_epochs):
+        if err and e == 0:
+            continue                        # parked for the bus error, never dry
+        ents = epochs.get(e, [])
+        ends = [en['end'] for en in ents]
+        kicks = []
+        epoch = 0
+        for f, op, _ in cmds:
+            if op == 'reset':
+                epoch += 1
+                continue
+            if epoch != e or op not in ('kick', 'start'):
+                continue
+            pos = cap[f]
+            dry = bool(ends) and pos > ends[-1]
+            if ends and abs(pos - ends[-1]) < margin_bits(cap, frame_at(cap, pos)):
+                raise CaseError('rx %s on channel %d too close to the end of its ring' % (op, c))
+            if op == 'start':
+                if dry:
+                    raise CaseError('rx start on channel %d with its ring dry: a start '
+                                    'unparks like a kick; not modelled' % c)
+                continue
+            kicks.append((pos, False))
+        first = ents[0]['end'] if ents else None
+        parks += ring_parks(ends, first, None, kicks)
+    return parks
 
 
 def rx_expect(sc, decoded, alt=None):
@@ -302,9 +386,11 @@ def rx_expect(sc, decoded, alt=None):
         if pooled:
             if any(e for e, _ in tagged):
                 raise CaseError('pool model and resets on one channel')
+            if any(op == 'kick' for _, op, _ in sc_rx_cmds(sc, c)):
+                raise CaseError('kick commands on channel %d besides its refills' % c)
             pool, parks = pool_model([fr for _, fr in tagged], o, sc, refill_idx)
         else:
-            pool, parks = [(None, False)] * len(tagged), 0
+            pool, parks = [(None, False)] * len(tagged), None
         err = [b for b in sc.bus_errors if b['dir'] == 'rx' and b['chan'] == c]
         stop_at = None
         if err:
@@ -348,8 +434,10 @@ def rx_expect(sc, decoded, alt=None):
         n_epochs = 1 + max([e for e, _ in tagged] + [0])
         if rx['desc_limit'] is None and any(r['chan'] == c for r in sc.refills):
             raise CaseError('refill on channel %d without desc_limit' % c)
-        for _ in range(parks):
-            events.append((EV_RING_EMPTY, 0, c, 0, 0.0))
+        if parks is None:
+            parks = rx_epoch_parks(sc, c, epochs, n_epochs, err)
+        for pos in parks:
+            events.append((EV_RING_EMPTY, 0, c, 0, frame_time(cap, pos) + 0.01))
         # buffer size and truncation
         lens = [hdlc.frame_fields(fr, rx['fcs'], rx['max_len'])['stored'] for _, fr in tagged]
         buf = rx['buf'] if rx['buf'] is not None else max([4] + [(n + 3) & ~3 for n in lens])
@@ -398,7 +486,7 @@ class TxTimeline:
         self.sched = []
         self.running = False
         self.out = []            # items: dict kind, payload, index, epoch, s, e, wb
-        self.dry = []            # epochs whose ring ran dry while serviced
+        self.dry = []            # ring-empty parks: channel bit positions
         self.free = 0
 
     def nbits(self, payload):
@@ -418,6 +506,49 @@ class TxTimeline:
             self.sched.append((i, s, e))
             s = e + 8 * (self.mf - 1)
         self.queue = []
+
+    def _unread_words(self, t, stuffing=1.0):
+        """Pool words the DMA has still to read at t: an upper bound, or with
+        stuffing = 1.2 (at most one zero per five bits) a lower bound."""
+        words = 0
+        for i, s, e in self.sched:
+            n = len(self.ring[i])
+            if t >= s:
+                # data bits left on the line, less the FCS and the closing flag
+                bits = max(0, (e - t) - self.tx['fcs'] - 8)
+                n = min(n, int(bits / 8 / stuffing) + (stuffing == 1.0))
+            else:
+                words += 1                   # its header word
+            words += (n + 3) // 4 if stuffing == 1.0 else n // 4
+        return words
+
+    def dma_parked(self, t):
+        """Has the DMA read every frame and parked on the next descriptor
+        (not owned)? The engine asks for data while THRESH words are free, so
+        the DMA keeps the pool within THRESH words of full; one word may stay
+        free and one more covers the timeline estimate. Raises where the
+        timing leaves it open."""
+        if self.queue or not self.running:
+            return False
+        if not self.sched:
+            return True
+        region = self.region_bytes // 4
+        thresh = self.tx['thresh'] or min(16, self.tx['units'])
+        if self._unread_words(t) + thresh + 2 <= region:
+            return True
+        if self._unread_words(t, 1.2) > region:
+            return False
+        raise CaseError('tx channel %d: command when the DMA may or may not have read '
+                        'the last frame' % self.o['chan'])
+
+    def kick(self, t):
+        """A kick unparks a channel parked for an empty ring; the head is
+        still not owned, so it parks again and posts RING_EMPTY again."""
+        self._commit(t)
+        if not self.running:
+            raise CaseError('tx kick on stopped channel %d: not modelled' % self.o['chan'])
+        if self.dma_parked(t):
+            self.dry.append(t)
 
     def _commit(self, t):
         while self.sched and self.sched[0][2] <= t:
@@ -474,18 +605,20 @@ class TxTimeline:
         self.sched = []
         self.running = False
         if not self.queue and cur is None:
-            self.dry.append(self.epoch)
+            self.dry.append(self.free)
         self.free = max(self.free, t)
 
     def abort(self, t):
         self._commit(t)
         cur = self._check_margin(t, False)
+        if cur and len(self.sched) == 1 and self.dma_parked(t):
+            self.dry.append(cur[1])
         if cur:
             self.sched.pop(0)
             self.out.append({'kind': 'abort', 'payload': self.ring[cur[0]], 'index': cur[0],
                              'epoch': self.epoch, 's': cur[1], 'e': t, 'wb': True})
         elif not self.sched and self.running:
-            self.dry.append(self.epoch)
+            self.dry.append(self.free)
         self.queue = [i for i, _, _ in self.sched]
         self.sched = []
         self.running = False
@@ -505,7 +638,7 @@ class TxTimeline:
             self.out.append({'kind': 'abort', 'payload': self.ring[cur[0]], 'index': cur[0],
                              'epoch': self.epoch, 's': cur[1], 'e': t, 'wb': False})
         elif self.running and not self.sched and self.ring:
-            self.dry.append(self.epoch)
+            self.dry.append(self.free)
         self.running = False
         self.sched = []
         self.epoch += 1
@@ -518,9 +651,10 @@ class TxTimeline:
             if e >= t_end:
                 raise CaseError('tx channel %d: frames do not fit before the end'
                                 % self.o['chan'])
+        last = self.sched[-1][1] if self.sched else self.free
         self._commit(t_end)
         if self.running and self.ring:
-            self.dry.append(self.epoch)
+            self.dry.append(last)
 
 
 def tx_expect(sc):
@@ -555,6 +689,9 @@ def tx_expect(sc):
         t = tl.cap[f]
         op = cmd['op']
         if op == 'start':
+            if not tl.running and not tl.queue:
+                raise CaseError('tx start on channel %d with nothing to send: the start '
+                                'and its kick park on the empty ring; not modelled' % c)
             tl.start(t)
         elif op == 'stop':
             tl.stop(t)
@@ -562,7 +699,9 @@ def tx_expect(sc):
             tl.abort(t)
         elif op == 'reset':
             tl.reset(t, cmd.get('frames_bytes', []))
-        elif op != 'kick':
+        elif op == 'kick':
+            tl.kick(t)
+        else:
             raise CaseError('unknown command %s' % op)
     for c, tl in timelines.items():
         tl.finish(tl.cap[sc.nframes - 2])
@@ -578,8 +717,8 @@ def tx_expect(sc):
             if it['wb'] and tl.tx['frame_ev']:
                 events.append((EV_FRAME_DONE, 1, c, it['index'],
                                frame_time(tl.cap, it['e'])))
-        for _ in tl.dry:
-            events.append((EV_RING_EMPTY, 1, c, 0, 0.0))
+        for pos in tl.dry:
+            events.append((EV_RING_EMPTY, 1, c, 0, frame_time(tl.cap, pos)))
     return timelines, events
 
 
@@ -614,7 +753,9 @@ def synth_tx_stream(sc, tl, nbits):
         if it['kind'] == 'abort':
             k = max(0, min(len(it['payload']), int((it['e'] - len(w)) / 8.2)))
             w.data_bytes(it['payload'][:k])
-            w.abort()
+            if it['wb']:
+                w.abort()                   # abort command: 0xFE on the line
+            # a reset finishes the symbol in the accumulator, then idle (ones)
             w.ones(8)
             prev_end_closed = False
         else:
@@ -663,6 +804,15 @@ def setup_events(sc, swaps, setup_cmds):
     for op, d, c in setup_cmds:
         ev.append((EV_CMD_DONE, d, c, op, 0.5))
     return ev
+
+
+def clk_loss_loa(events):
+    """CLK_LOSS(1) makes the highway count as not aligned, so LOA(1) is
+    posted with it; the LOA(0) of the realignment follows as for any
+    alignment. Returns the LOA(1) events not already expected."""
+    have = set((e[2], e[4]) for e in events if e[0] == EV_LOA and e[3] & 1)
+    return [(EV_LOA, 0, e[2], 1, e[4]) for e in events
+            if e[0] == EV_CLK_LOSS and e[3] & 1 and (e[2], e[4]) not in have]
 
 
 def event_key(ev):

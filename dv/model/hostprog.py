@@ -4,7 +4,7 @@
 import math
 
 from cases import CaseError
-from expect import OPS, DIRS, EV_LOA, setup_events
+from expect import OPS, DIRS, EV_LOA, clk_loss_loa, setup_events
 
 REG = {'ID': 0x000, 'VERSION': 0x004, 'CAPS': 0x008, 'CTRL': 0x00C, 'STATUS': 0x010,
        'CMD': 0x014, 'MAP_SWAP': 0x018, 'MAP_BUSY': 0x01C, 'HWY_STATUS': 0x020,
@@ -303,6 +303,7 @@ def build(sc, rx_rings, tx_timelines, events):
         g['lines'].extend(('EVQ', line) for line in item['lines'])
     for ev in sc.events_extra:
         events.append(tuple(ev[:4]) + (ev[4] if len(ev) > 4 else 0.0,))
+    events.extend(clk_loss_loa(events))
     evq = EventQueueModel(1 << eq_size, events)
 
     def pulse_us(h, f):

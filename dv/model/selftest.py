@@ -329,10 +329,85 @@ def pool_overrun_and_lost():
         w.flags(1)
     frames = hdlc.decode(w.bits, record_pos=True)
     res, parks = expect.pool_model(frames, o, Sc(), [])
-    # 8 words, one always free, one kept for the status: 6 data words
-    assert res[0] == (12, False) and res[1] == (24, True) and res[2] is None and parks == 1
-    res, _ = expect.pool_model(frames, o, Sc(), [frames[2].end - 5])
+    # 8 words, all usable (lap bit), one kept for the status: 7 data words;
+    # the region is then full, so the next frames find no room for a status
+    assert res[0] == (12, False) and res[1] == (28, True) and res[2] is None and res[3] is None
+    # the only descriptor is used by frame 0: the ring runs dry there (data
+    # waiting or not) and the channel stays parked while frames are lost
+    assert parks == [frames[0].end]
+    res, parks = expect.pool_model(frames, o, Sc(), [frames[2].end - 5])
     assert res[2] is not None and res[3] is not None
+    # dry at the limit, then again after the last refilled descriptor
+    assert parks == [frames[0].end, frames[3].end]
+    o['rx']['units'] = 1
+    res, _ = expect.pool_model(frames, o, Sc(), [])
+    assert res[1] == (12, True) and res[2] is None
+
+
+@test
+def ring_empty_parks():
+    # one park when the ring runs dry after its last frame, whether or not
+    # data are waiting; a kick on the dry ring parks (and posts) again
+    assert expect.ring_parks([10, 20], 0, None, []) == [20]
+    assert expect.ring_parks([10, 20], 0, None, [(15, False)]) == [20]
+    assert expect.ring_parks([10, 20], 0, None, [(30, False), (40, False)]) == [20, 30, 40]
+    # no descriptor at all: the first service parks; a refill with nothing
+    # new parks again; a refill with descriptors lets the frames through
+    assert expect.ring_parks([10, 20], 5, 0, [(25, True)]) == [5, 25]
+    assert expect.ring_parks([], 5, 0, [(25, True)]) == [5, 25]
+    assert expect.ring_parks([10, 20, 30], 5, 1, [(25, True)]) == [10, 30]
+    assert expect.ring_parks([], None, None, [(25, False)]) == []
+
+
+@test
+def clk_loss_posts_loa():
+    evs = [(expect.EV_CLK_LOSS, 0, 1, 1, 70.0), (expect.EV_CLK_LOSS, 0, 1, 0, 70.2),
+           (expect.EV_LOA, 0, 1, 1, 43.0)]
+    assert expect.clk_loss_loa(evs) == [(expect.EV_LOA, 0, 1, 1, 70.0)]
+    assert expect.clk_loss_loa(evs + [(expect.EV_LOA, 0, 1, 1, 70.0)]) == []
+
+
+@test
+def tx_reset_cut_ends_in_idle():
+    # a frame cut by a reset: its symbols so far, then all-ones idle (no
+    # abort symbol), which the far end sees as an abort
+    class Tl:
+        tx = {'idle': 'ones', 'fcs': 16}
+        mf = 1
+    payload = bytes(range(0x40, 0x60))
+    for wb in (True, False):
+        Tl.out = [{'kind': 'abort', 'payload': payload, 's': 40, 'e': 40 + 8 * 20, 'wb': wb}]
+        bits = expect.synth_tx_stream(None, Tl, 400)
+        data = hdlc.stuff_bytes(payload[:19])[0]
+        at = 40 + len(data)
+        assert bits[40:at] == list(data)
+        tail = bits[at:at + 8]
+        assert tail == (list(hdlc.ABORT) if wb else [1] * 8), (wb, tail)
+        assert mdh_check.tx_decode(bits, 16, 1) == ['ABORT']
+
+
+@test
+def revised_event_rules_in_cases():
+    """Receive RING_EMPTY, LOA with CLK_LOSS, the overrun length of the
+    revised documents, worked out by hand for the directed cases."""
+    def count(g, t, d, c, info=None):
+        return [e[3] for e in sorted(g.events, key=lambda e: e[4])
+                if e[0] == t and e[1] == d and e[2] == c and (info is None or e[3] == info)]
+    for cfg in ('linecard', 'minimal'):
+        g = mdh_model.model('cmd', cfg)
+        # dry after the last frame; a reset starts a new ring, dry again
+        assert [len(count(g, expect.EV_RING_EMPTY, 0, c)) for c in (0, 1, 2, 6, 7)] == \
+            [1, 1, 2, 1, 2], cfg
+        # transmit channel 6: dry, then the kick at frame 20 parks again
+        assert len(count(g, expect.EV_RING_EMPTY, 1, 6)) == 2
+        g = mdh_model.model('ring_empty', cfg)
+        assert len(count(g, expect.EV_RING_EMPTY, 0, 2)) == 2
+        assert len(count(g, expect.EV_RING_EMPTY, 0, 5)) == 1
+        ovr = [e for e in g.rings[2][0] if e['status'] & 1 << 20]
+        assert len(ovr) == 1 and ovr[0]['status'] & 0x3FFF == 4 * (8 - 1)
+        g = mdh_model.model('fp_faults', cfg)
+        assert count(g, expect.EV_LOA, 0, 1) == [0, 1, 0, 1, 0]
+        assert count(g, expect.EV_CLK_LOSS, 0, 1) == [1, 0]
 
 
 @test
@@ -379,7 +454,7 @@ def emulate(g, rundir, extra_frames=16):
             for e in epochs[-1]:
                 fh.write('%d %08x %s\n' % (e['index'], e['status'], e['data'].hex()))
     with open(os.path.join(out, 'events.txt'), 'w') as fh:
-        for ev in g.events:
+        for ev in sorted(g.events, key=lambda e: e[4]):       # posted in time order
             fh.write('%d %d %d %04x\n' % ev[:4])
     lines, streams = expect.synth_tx_lines(sc, g.timelines, sc.nframes + extra_frames)
     for h in range(sc.H):

@@ -185,9 +185,13 @@ module mdh_dma
   dma_cmd_t cd_in;
   logic ctl_valid, ctl_ready;
   logic [1:0] ctl_cnt, ev_cnt, cd_cnt;
+  logic ctl_full, ev_full, cd_full;  // places are reserved before a push (counts)
+  logic unused_full;
+  assign unused_full = &{1'b0, ctl_full, ev_full, cd_full};
 
-  mdh_dma_fifo2 #(
-    .Width($bits(ctl_t))
+  mdh_fifo #(
+    .Width($bits(ctl_t)),
+    .Depth(2)
   ) u_ctl_fifo (
     .clk_i,
     .rst_ni,
@@ -195,8 +199,9 @@ module mdh_dma
     .data_i (ctl_in),
     .valid_o(ctl_valid),
     .data_o (ctl_head),
-    .ready_i(ctl_ready),
-    .cnt_o  (ctl_cnt)
+    .pop_i  (ctl_ready),
+    .count_o(ctl_cnt),
+    .full_o (ctl_full)
   );
 
   assign rx_svc.ctl_valid = ctl_valid && !ctl_head.dir;
@@ -207,8 +212,9 @@ module mdh_dma
   assign tx_svc.ctl_chan = ctl_head.chan;
   assign ctl_ready = ctl_head.dir ? tx_svc.ctl_ready : rx_svc.ctl_ready;
 
-  mdh_dma_fifo2 #(
-    .Width($bits(event_t))
+  mdh_fifo #(
+    .Width($bits(event_t)),
+    .Depth(2)
   ) u_ev_fifo (
     .clk_i,
     .rst_ni,
@@ -216,12 +222,14 @@ module mdh_dma
     .data_i (ev_in),
     .valid_o(ev.valid),
     .data_o (ev.data),
-    .ready_i(ev.ready),
-    .cnt_o  (ev_cnt)
+    .pop_i  (ev.ready),
+    .count_o(ev_cnt),
+    .full_o (ev_full)
   );
 
-  mdh_dma_fifo2 #(
-    .Width($bits(dma_cmd_t))
+  mdh_fifo #(
+    .Width($bits(dma_cmd_t)),
+    .Depth(2)
   ) u_cd_fifo (
     .clk_i,
     .rst_ni,
@@ -229,8 +237,9 @@ module mdh_dma
     .data_i (cd_in),
     .valid_o(cmd_done.valid),
     .data_o (cmd_done.data),
-    .ready_i(cmd_done.ready),
-    .cnt_o  (cd_cnt)
+    .pop_i  (cmd_done.ready),
+    .count_o(cd_cnt),
+    .full_o (cd_full)
   );
 
   ////// Service table //////

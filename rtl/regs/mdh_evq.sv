@@ -77,19 +77,25 @@ module mdh_evq
     end
   end
 
-  mdh_regs_fifo #(
-    .Depth (StageDepth),
-    .data_t(event_t)
+  logic u_stage_valid;
+  logic [$clog2(StageDepth + 1)-1:0] u_stage_count;
+  logic unused_u_stage_count;
+  assign unused_u_stage_count = &{1'b0, u_stage_count};  // full_o suffices here
+  mdh_fifo #(
+    .Width($bits(event_t)),
+    .Depth(StageDepth)
   ) u_stage (
     .clk_i,
     .rst_ni,
-    .push_i     (st_push),
-    .push_data_i(st_in),
-    .pop_i      (st_pop),
-    .head_o     (st_head),
-    .empty_o    (st_empty),
-    .full_o     (st_full)
+    .push_i (st_push),
+    .data_i (st_in),
+    .full_o (st_full),
+    .pop_i  (st_pop),
+    .valid_o(u_stage_valid),
+    .data_o (st_head),
+    .count_o(u_stage_count)
   );
+  assign st_empty = !u_stage_valid;
 
   ////// Queue writer //////
   logic [15:0] alloc_q, prod_q, stale_q, lost_q, ovf_idx_q, ovf_n_q;

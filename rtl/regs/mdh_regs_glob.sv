@@ -232,19 +232,25 @@ module mdh_regs_glob
   ////// Command FIFO //////
   assign cmd_push       = wr_cmd && cmd_ok;
 
-  mdh_regs_fifo #(
-    .Depth (CmdDepth),
-    .data_t(cmd_t)
+  logic u_cmd_fifo_valid;
+  logic [$clog2(CmdDepth + 1)-1:0] u_cmd_fifo_count;
+  logic unused_u_cmd_fifo_count;
+  assign unused_u_cmd_fifo_count = &{1'b0, u_cmd_fifo_count};  // full_o suffices here
+  mdh_fifo #(
+    .Width($bits(cmd_t)),
+    .Depth(CmdDepth)
   ) u_cmd_fifo (
     .clk_i,
     .rst_ni,
-    .push_i     (cmd_push),
-    .push_data_i(cmd_wr),
-    .pop_i      (cmd.ready),
-    .head_o     (cmd.data),
-    .empty_o    (cmd_empty),
-    .full_o     (cmd_full_o)
+    .push_i (cmd_push),
+    .data_i (cmd_wr),
+    .full_o (cmd_full_o),
+    .pop_i  (cmd.ready),
+    .valid_o(u_cmd_fifo_valid),
+    .data_o (cmd.data),
+    .count_o(u_cmd_fifo_count)
   );
+  assign cmd_empty = !u_cmd_fifo_valid;
 
   assign cmd.valid = !cmd_empty;
 endmodule

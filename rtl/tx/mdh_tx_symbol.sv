@@ -104,14 +104,18 @@ module mdh_tx_symbol
 
     if (tok_i) begin
       case (tok_op_i)
-        CmdReset: begin
-          // Bits already in the accumulator finish their symbol on the line.
+        CmdReset: begin  // Bits already in the accumulator finish their symbol on the line; a
+          // frame cut in DATA or FCS is followed by an abort so no flag closes it.
           c = '0;
           c.acc = ctx_i.acc;
           c.acc_n = ctx_i.acc_n;
+          if (ctx_i.state == TxData || ctx_i.state == TxFcs || ctx_i.abort_req) begin
+            c.acc   = ctx_i.acc | (17'(Abort) << ctx_i.acc_n);
+            c.acc_n = ctx_i.acc_n + 5'd8;
+          end
           c.state = TxStopped;
-          c.crc = '1;
-          done_o = 1'b1;
+          c.crc   = '1;
+          done_o  = 1'b1;
         end
         CmdStart: begin
           if (c.state == TxStopped) c.state = TxIdle;
@@ -137,6 +141,8 @@ module mdh_tx_symbol
         default: ;
       endcase
     end else begin
+      // Flags that never reach the line do not count.
+      if (!line_ok_i) c.flags = '0;
       // The next frame's header is taken while flags or FCS octets go out.
       if (!c.hdr_ok && lane == 2'd0 && avail != '0 && tag_i
           && (c.state == TxIdle || c.state == TxFcs || c.state == TxClose)) begin
@@ -204,19 +210,28 @@ module mdh_tx_symbol
                 end
               end
             end
-            TxFcs: begin
-              octet = fcs[8*(cfg_i.fcs32?(3'd4-c.fcs_n) : (3'd2-c.fcs_n))+:8];
-              stuff(octet, c.ones, sym_o, sym_n_o, c.ones);
-              c.fcs_n = c.fcs_n - 3'd1;
-              if (c.fcs_n == '0) c.state = TxClose;
-            end
-            TxClose: begin
-              sym_o   = 10'(Flag);
-              sym_n_o = 4'd8;
-              c.ones  = '0;
-              c.flags = 4'd1;
-              sent_o  = 1'b1;
-              c.state = TxIdle;
+            TxFcs, TxClose: begin
+              if (!line_ok_i) begin
+                // The line went down before the closing flag: reported as an underrun.
+                sym_o = 10'(Abort);
+                sym_n_o = 4'd8;
+                underrun_o = 1'b1;
+                sent_o = 1'b1;
+                c.state = TxIdle;
+                c.flags = '0;
+              end else if (c.state == TxFcs) begin
+                octet = fcs[8*(cfg_i.fcs32?(3'd4-c.fcs_n) : (3'd2-c.fcs_n))+:8];
+                stuff(octet, c.ones, sym_o, sym_n_o, c.ones);
+                c.fcs_n = c.fcs_n - 3'd1;
+                if (c.fcs_n == '0) c.state = TxClose;
+              end else begin
+                sym_o   = 10'(Flag);
+                sym_n_o = 4'd8;
+                c.ones  = '0;
+                c.flags = 4'd1;
+                sent_o  = 1'b1;
+                c.state = TxIdle;
+              end
             end
             TxSkip: begin
               // Move past every byte of the frame already in the pool: no loop.
@@ -256,11 +271,12 @@ module mdh_tx_symbol
         end
       end
 
-    end
-    // A stop completes once the pool is empty (the DMA already stopped fetching).
-    if (c.stop_req && c.state == TxIdle && !c.hdr_ok && fill(
+    end  // A stop completes once the pool is empty (the DMA already stopped fetching),
+    // or at once while the line is down: frames still in the pool go out after
+    // the next start.
+    if (c.stop_req && c.state == TxIdle && ((!tok_i && !line_ok_i) || (!c.hdr_ok && fill(
             wp_i, c.rp[RegionWordW+1:2], size_w
-        ) == '0) begin
+        ) == '0))) begin
       c.state = TxStopped;
       c.stop_req = 1'b0;
       done_o = 1'b1;

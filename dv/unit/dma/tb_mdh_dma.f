@@ -16,7 +16,6 @@ rtl/buf/mdh_buf_mirror.sv
 rtl/buf/mdh_buf_svc_fifo.sv
 rtl/buf/mdh_buf_svc.sv
 rtl/buf/mdh_bufmgr.sv
-rtl/dma/mdh_dma_fifo2.sv
 rtl/dma/mdh_dma_flags.sv
 rtl/dma/mdh_dma_txbuf.sv
 rtl/dma/mdh_dma_rx_plan.sv
