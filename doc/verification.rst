@@ -92,9 +92,9 @@ Conventions of the model where the plan leaves a choice:
 - Rings hold one descriptor per expected frame; entries not given are zero
   words, and a dumped entry with status 0 is such an entry and is ignored.
   After a reset the program writes the ring again before the start.
-- One pool word always stays free (pointers are modulo the region): a region
-  of W words holds W-1, and a frame stores a data word only if one word then
-  stays free for its status.
+- Receive pointers carry a lap bit, so every pool word is usable: a frame
+  stores a data word only if one word then stays free for its status (a
+  region of W words holds W-1 data words of a frame and its status word).
 - ``expect/rx_ch<c>.txt`` lines may end ``prefix <n>``: the frame was cut by an
   abort command or a loss of alignment known to one frame; ``LENGTH`` is from n
   to the given value, the data a prefix, the other bits exact.
@@ -105,8 +105,10 @@ Conventions of the model where the plan leaves a choice:
   that waits may complete after the next command); LOA, CLK_LOSS and TXF_UFL
   per highway without DIR, OVERFLOW by type. Expected besides frames: LOA
   (INFO 0) per highway at the first alignment, MAP_SWAPPED per highway and
-  direction swapped, CMD_DONE for every command including kick, and a
-  transmit RING_EMPTY each time a transmit ring runs dry while serviced.
+  direction swapped, CMD_DONE for every command including kick, a
+  RING_EMPTY in either direction each time a ring runs dry (also after the last
+  frame) and for each kick that finds it still empty, and an LOA (INFO 1) with
+  each CLK_LOSS (INFO 1).
 - ``+err_addr`` answers ERR to every access to that word; ``+fp_fault<h>`` may
   repeat, and early or late moves the pulse only, not the data.
 - The check fails on a non-zero ``tb_errors`` in ``figures.txt``. It computes
