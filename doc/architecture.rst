@@ -589,7 +589,9 @@ the pool read sits between context read and write.
 Commands (tokens, as in receive; the sequences with the DMA are under
 Registers and events): start: STOPPED -> IDLE. Stop: send every frame in the
 pool, then STOPPED once the pool is empty (the command executor sends this
-token only after the DMA has reported that it fetches no more frames). Abort: send the
+token only after the DMA has reported that it fetches no more frames); while
+the line is down the stop completes at once and the frames left in the pool go
+out after the next start. Abort: send the
 abort now if in DATA or FCS (that frame counts as sent), then ``rp`` := the wp
 mirror (the rest of the pool is dropped) and STOPPED. Reset: fresh context
 (``rp`` := 0, ``sent`` := 0, STOPPED); bits already in the accumulator still go

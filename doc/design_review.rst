@@ -96,5 +96,48 @@ ambiguity that would make the RTL and the model disagree; L clarity.
        SEL on reads
 =====  =================================================  ===  =================================================  ======================
 
-All fixes are in the current plan. The tests named are in ``verification.rst``;
-none has run yet (no RTL).
+All fixes are in the current plan. The tests named are in ``verification.rst``.
+
+Second review: changes made while building
+------------------------------------------
+
+Testing the first RTL against the model changed the architecture in six places:
+(a) a lap bit on receive pool pointers, (b) ``line_ok`` on transmit requests,
+(c) the transmit DMA's fetch rule and the wake-up of a parked transmit channel,
+(d) the register slave's write order, (e) RING_EMPTY, LOA and the CLK_LOSS
+watchdog, (f) what a transmit reset sends. Three new reviewers, given the
+requirements and the revised documents only, attacked these changes.
+
+=====  =================================================  ===  =================================================  ======================
+#      Failing case                                       Sev  Fix, or reason for none                            Covered by
+=====  =================================================  ===  =================================================  ======================
+R1     Fetch rule (c) missing from the documents: a       H    documented: fetch only while fetched minus         ``ref30`` (4-descriptor
+       ring wraps while its first frame is still in the        returned is below the ring size (the RTL had it)   rings, failed before)
+       pool; the descriptor is read again, sent twice
+R2     A parked transmit channel drops the engine's       H    documented: a sent-frame request unparks and       ``tx_one`` (failed
+       sent-frame request: write-back never happens            pushes; the DMA fetches nothing until a kick       before)
+R3     Lap bit (a) has no room in the field and RAM       H    widths documented (context 89 bits, mirrors 14     ``superchan``,
+       widths: a full region reads as empty                    and 13, DMA ``rp`` with lap)                       ``ring_empty``
+R4     After the line returns, a frame starts without     H    any request without ``line_ok`` sets ``flags``     ``tx_one`` (start before
+       an opening flag (flags counted before the loss)         to 0                                               alignment); no LOA case
+R5     Line lost in FCS or closing flag: frame counted    M    FCS and closing flag off the line end as an        not covered yet
+       as sent, no UNDERRUN                                    underrun (abort, UNDERRUN)
+R6     Transmit stop never completes while the line is    M    stop completes at once while the line is down;     not covered yet
+       down (no frame starts, pool never empties)              frames in the pool go out after the next start
+R7     Watchdog arming missing: unclocked highways        M    documented (armed by the first word); LOA(1) is    ``fp_faults``, every
+       post CLK_LOSS and LOA after reset; LOA(1) twice         posted only when ALIGNED falls                     case (late framers)
+R8     Reset in mid-frame lets a flag close the cut       M    a reset in DATA or FCS appends the abort 0xFE      ``cmd`` (transmit reset
+       frame; a cut prefix may pass its FCS                    after the pending bits                             in mid-frame)
+R9     Transmit stop posts CMD_DONE before the last       M    not fixed: known issue (software must wait for     none
+       write-back; software reads a sent frame as unsent       FRAME_DONE or rescan after reset)
+R10    ``line_ok`` is sampled a slot ahead: a closing     M    not fixed: the frame is lost with the line in any  none
+       flag sent at the LOA boundary is discarded, the         case and LOA is reported; known issue
+       frame counted as sent
+R11    RING_EMPTY "at each park" would include abort and  L    wording: at each ring-empty park (the RTL posts    ``bus_err``, ``cmd``
+       bus-error parks                                         only when a fetch finds OWN = 0)
+R12    Copy engine could hold the map RAM from software   L    software has priority over the copy engine         ``map_swap``
+       for 64 us
+R13    A 4,096-entry transmit ring cannot tell full from  L    none: a full ring in flight needs 4,096 frames in  none
+       empty with 12-bit counts                                the pool, which cannot hold them
+=====  =================================================  ===  =================================================  ======================
+

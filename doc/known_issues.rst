@@ -2,11 +2,63 @@ Known issues
 ============
 
 Missing features, failing tests and missed targets, a line and a reason each.
+Tests listed here still run in ``make test``; ``dv/tests/known_failures.txt``
+holds the same names, and the runner fails if one of them starts to pass.
+
+Failing tests
+-------------
+
+=====================================  ==========================================================
+Test                                   Reason
+=====================================  ==========================================================
+``reset_traffic`` (both                RING_EMPTY count of some channels reset in mid-traffic:
+configurations)                        the device posts two (one before the reset, one after),
+                                       the model one; all frames, statuses and other events
+                                       match. Not resolved which reading of "the ring ran dry
+                                       before the reset" the documents mean
+=====================================  ==========================================================
+
+Behaviour known to be incomplete
+--------------------------------
 
 =====================================  ==========================================================
 Item                                   Reason / state
 =====================================  ==========================================================
-SG13G2 RAM bodies, synthesis, timing   ``rtl/ram/sg13g2`` and ``make synth`` are not written yet:
-                                       behavioural RAMs only; no timing figure exists
-Coverage, formal, mutants, layout      not started (milestones 2 and 3)
+Transmit stop completion               CMD_DONE follows the engine reaching STOPPED, before the
+                                       DMA has written back the last sent frame (design review
+                                       R9); software waits for that frame's FRAME_DONE
+Frame at a loss of alignment           ``line_ok`` is sampled one slot ahead, so a closing flag
+                                       sent in the slot where alignment is lost is discarded and
+                                       the frame counts as sent (R10); LOA is reported
+Line-down transmit cases               R5 (line lost in FCS or closing flag) and R6 (stop while
+                                       the line is down) are built but no test covers them yet
+Stop then start on a running channel   a start only acts from STOPPED, so a start while a stop
+                                       is still pending leaves the channel to stop (documents
+                                       silent); tests avoid the sequence
+Status-write ERR                       the descriptor fetch reads word 1 first, so an
+                                       address-based ERR on it shows as kind 1; kind 2 is not
+                                       reachable with the memory model's ERR option
+Early frame pulse                      an early pulse costs two bad frames, a late one one; the
+                                       plan's "one, not two" holds for late pulses only
+=====================================  ==========================================================
+
+Not built or not run yet
+------------------------
+
+=====================================  ==========================================================
+Item                                   State
+=====================================  ==========================================================
+Timing sign-off                        ``syn/synth.tcl`` and ``syn/sta.tcl`` (by hand, no make
+                                       target yet): minimal synthesizes to 85.7 k cells,
+                                       1.78 mm2 of cells; OpenSTA at the slow corner without
+                                       buffering reports -23.3 ns, dominated by unbuffered
+                                       high-fanout nets (16 ns on one flop output), so no timing
+                                       figure is claimed until placement and repair run;
+                                       line-card not synthesized
+Coverage, formal, mutants              not started (the next milestone)
+Layout (``make pnr``)                  not started
+32-octet-only load                     master busy 41.4 % (``fullload_bunch``): over 40 %, as the
+                                       budget predicts; not one of the requirement's targets
+Highway TxEnable = 0 variant           unit test exists, the regression runner cannot pass the
+                                       parameter yet
 =====================================  ==========================================================
