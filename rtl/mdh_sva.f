@@ -17,3 +17,6 @@ rtl/sva/mdh_cmd_chk.sv
 rtl/sva/mdh_cmd_bind.sv
 rtl/sva/mdh_evq_chk.sv
 rtl/sva/mdh_evq_bind.sv
+rtl/sva/mdh_rx_engine_chk.sv
+rtl/sva/mdh_tx_engine_chk.sv
+rtl/sva/mdh_engine_bind.sv

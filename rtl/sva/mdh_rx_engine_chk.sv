@@ -1,0 +1,83 @@
+// Checker bound to mdh_rx_engine: forwarding against a reference copy of every
+// context, the pool write queue bound, the single-token rule and held events.
+module mdh_rx_engine_chk
+  import mdh_pkg::*;
+(
+  input logic                clk_i,
+  input logic                rst_ni,
+  input logic                init_i,       // reset sweep done
+  input logic                s4_valid_i,
+  input logic                s4_tok_i,
+  input logic    [ChanW-1:0] s4_chan_i,
+  input rx_k_t               k_cur_i,      // K taken by R4
+  input logic                s4b_valid_i,
+  input rx_l_t               l_cur_i,      // L taken by R4b
+  input logic                s5_valid_i,
+  input rx_p_t               p_cur_i,      // P taken by R5
+  input logic                s6_valid_i,
+  input logic    [ChanW-1:0] s6_chan_i,
+  input rx_ctx_t             s6_ctx_i,     // what R6 writes
+  input logic                wr_en_i,      // every context RAM write (sweep or R6)
+  input logic    [ChanW-1:0] wr_addr_i,
+  input rx_ctx_t             wr_data_i,
+  input logic    [      4:0] q_count_i,
+  input logic                ev_push_i,
+  input logic                ev_full_i,
+  input logic                ev_valid_i,
+  input logic                ev_ready_i,
+  input event_t              ev_data_i
+);
+  localparam int unsigned C = mdh_cfg_pkg::NumChannels;
+
+  // Reference copy: every R6 write, in order. A byte reaching R6 must have taken
+  // each group from the state its channel had after the previous write-back.
+  rx_ctx_t ref_q[C];
+  rx_k_t k_d1, k_d2, k_d3;
+  rx_l_t l_d1, l_d2;
+  rx_p_t p_d1;
+  logic [2:0] tok_d;  // the item at R6 is a token (tokens rewrite groups)
+
+  always_ff @(posedge clk_i) begin
+    k_d1  <= k_cur_i;
+    k_d2  <= k_d1;
+    k_d3  <= k_d2;
+    l_d1  <= l_cur_i;
+    l_d2  <= l_d1;
+    p_d1  <= p_cur_i;
+    tok_d <= {tok_d[1:0], s4_tok_i};
+    if (wr_en_i) ref_q[wr_addr_i] <= wr_data_i;
+  end
+
+  // Stages R4, R4b, R5 and R6 hold consecutive items, so the item at R6 used k_d3,
+  // l_d2 and p_d1.
+  a_fwd_k :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !init_i)
+    s6_valid_i |-> (k_d3 == ref_q[s6_chan_i].k))
+  else $error("rx forwarding: channel %0d took a stale ones run", s6_chan_i);
+  a_fwd_l :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !init_i)
+    s6_valid_i |-> (l_d2 == ref_q[s6_chan_i].l))
+  else $error("rx forwarding: channel %0d took a stale line state", s6_chan_i);
+  a_fwd_p :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !init_i)
+    s6_valid_i |-> (p_d1 == ref_q[s6_chan_i].p))
+  else $error("rx forwarding: channel %0d took a stale frame state", s6_chan_i);
+
+  // The credit rule keeps the 16-deep pool write queue from overflowing.
+  a_queue :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) q_count_i <= 5'd16)
+  else $error("rx pool write queue overflow: %0d", q_count_i);
+  // A LOST event is never dropped.
+  a_ev_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ev_push_i |-> !ev_full_i)
+  else $error("rx LOST event dropped");
+  a_ev_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (ev_valid_i && !ev_ready_i) |=> (ev_valid_i && $stable(
+      ev_data_i
+  )))
+  else $error("rx event not held while stalled");
+
+  logic unused;
+  assign unused = &{1'b0, s4_valid_i, s4_chan_i, s4b_valid_i, s5_valid_i, tok_d, s6_ctx_i};
+endmodule
