@@ -32,6 +32,10 @@ Frame at a loss of alignment           ``line_ok`` is sampled one slot ahead, so
                                        the frame counts as sent (R10); LOA is reported
 Line-down transmit cases               R5 (line lost in FCS or closing flag) and R6 (stop while
                                        the line is down) are built but no test covers them yet
+Transmit underrun at the top level     covered by the transmit engine's unit test (host data
+                                       withheld in one channel's long frame: that frame aborted,
+                                       one UNDERRUN, every other frame exact); no top-level case
+                                       withholds host data yet
 Stop then start on a running channel   a start only acts from STOPPED, so a start while a stop
                                        is still pending leaves the channel to stop (documents
                                        silent); tests avoid the sequence

@@ -95,8 +95,22 @@ module tb_mdh_tx_engine;
   bit [7:0] feed_q[TestChans][$];
   int feed_len_q[TestChans][$];
 
+  // Underrun: the DMA model withholds channel 0's data in the middle of its frame
+  // UrFrame (longer than the region) long enough for the pool to run dry.
+  localparam int UrFrame = 3;
+  int cycle = 0;
+  int fed_frames[TestChans];
+  int got[TestChans];
+  int withhold_until = 0;
+  int underruns = 0;
+
   task automatic refill(int c);
     int size, used, rp_word;
+    if (c == 0 && got[0] == UrFrame && fed_frames[0] == UrFrame && withhold_until == 0) begin
+      withhold_until = cycle + 200000;
+      $display("tb: channel 0 data withheld from cycle %0d in frame %0d", cycle, UrFrame);
+    end
+    if (c == 0 && cycle < withhold_until) return;
     size = chan_units[c] * 4;
     rp_word = int'(rp_tab[c].rp[RegionWordW+1:2]);
     used = (int'(wp_tab[c]) - rp_word + size) % size;
@@ -119,6 +133,7 @@ module tb_mdh_tx_engine;
         if ((feed_pos[c] - 1) * 4 >= feed_len_q[c][0]) begin
           void'(feed_len_q[c].pop_front());
           feed_pos[c] = 0;
+          fed_frames[c]++;
         end
       end
       pool_mem[addr] = w;
@@ -172,7 +187,6 @@ module tb_mdh_tx_engine;
   int cur_bits[TestChans];
   bit [7:0] cur_frame[TestChans][$];
   bit in_frame[TestChans];
-  int got[TestChans];
   int flags_between[TestChans];
 
   assign hwy.byte_ready = '1;
@@ -316,6 +330,16 @@ module tb_mdh_tx_engine;
 
   assign tok_done.ready = 1'b1;
   assign ev.ready = 1'b1;
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (ev.valid && ev.data.ev_type == EvUnderrun) begin
+      if (ev.data.chan != 0) begin
+        $display("FAIL: underrun on channel %0d", ev.data.chan);
+        errors++;
+      end
+      underruns++;
+    end
+  end
 
   initial begin
     int slot_of[H];
@@ -356,6 +380,7 @@ module tb_mdh_tx_engine;
       got[c] = 0;
       flags_between[c] = 0;
       feed_pos[c] = 0;
+      fed_frames[c] = 0;
       // Narrow channels carry fewer frames so every channel ends at about the same time.
       frames_want[c] = (Frames * n * $countones(mask)) / 32;
       if (frames_want[c] < 6) frames_want[c] = 6;
@@ -364,12 +389,15 @@ module tb_mdh_tx_engine;
         int len, style;
         len   = 1 + $urandom_range(0, 30);
         style = $urandom_range(0, 3);
-        lens_q[c].push_back(len);
+        // Channel 0's frame UrFrame is longer than its region and underruns: it is
+        // aborted on the line, so the decoder must not see it.
+        if (c == 0 && f == UrFrame) len = 600;
+        if (!(c == 0 && f == UrFrame)) lens_q[c].push_back(len);
         feed_len_q[c].push_back(len);
         for (int i = 0; i < len; i++) begin
           bit [7:0] o;
           o = (style == 0) ? 8'h7E : ((style == 1) ? 8'hFF : 8'($urandom()));
-          frames_q[c].push_back(o);
+          if (!(c == 0 && f == UrFrame)) frames_q[c].push_back(o);
           feed_q[c].push_back(o);
         end
       end
@@ -389,7 +417,8 @@ module tb_mdh_tx_engine;
         do begin
           repeat (1000) @(posedge clk);
           done = 1;
-          for (int c = 0; c < TestChans; c++) if (got[c] < frames_want[c]) done = 0;
+          for (int c = 0; c < TestChans; c++)
+          if (got[c] < frames_want[c] - ((c == 0) ? 1 : 0)) done = 0;
         end while (!done);
       end
       begin
@@ -401,12 +430,17 @@ module tb_mdh_tx_engine;
     begin
       int sent = 0, rcvd = 0;
       for (int c = 0; c < TestChans; c++) begin
-        sent += frames_want[c];
+        sent += frames_want[c] - ((c == 0) ? 1 : 0);
         rcvd += got[c];
-        if (got[c] != frames_want[c]) begin
+        if (got[c] != frames_want[c] - ((c == 0) ? 1 : 0)) begin
           $display("FAIL chan %0d: %0d frames in, %0d out", c, frames_want[c], got[c]);
           errors++;
         end
+      end
+      if (underruns != 1) begin
+        $display("FAIL: %0d underrun events, expected 1 (channel 0, frame %0d)", underruns,
+                 UrFrame);
+        errors++;
       end
       if (errors == 0) $display("PASS tb_mdh_tx_engine: %0d frames in, %0d out", sent, rcvd);
       else
