@@ -462,6 +462,48 @@ module tb_mdh_top;
     end
   end
 
+  ////// Status after data (requirements: a status only after every data write is acked) //////
+
+  // Time of the last acknowledged write of every word, and of the last status write
+  // accepted for every receive descriptor. When a receive status write is accepted,
+  // every word of its frame's data must have been acknowledged since that
+  // descriptor's previous status.
+  realtime ack_time[logic [31:2]];
+  realtime last_status[logic [31:2]];
+  longint unsigned order_checks = 0;
+
+  always @(posedge clk) begin : status_order
+    if (rst_n && mon_valid && mon_we && !mon_err) ack_time[mon_adr[31:2]] = $realtime;
+    if (rst_n && wbm_cyc && wbm_stb && !wbm_stall && wbm_we && wbm_sel[3] && !wbm_dat_w[31]) begin
+      int i;
+      i = find_ring(wbm_adr);
+      if (i >= 0 && ring_ranges[i].dir == 0 && ((wbm_adr - ring_ranges[i].lo) & 32'h7) == 32'h4)
+      begin
+        logic [31:0] buf_adr;
+        int unsigned words;
+        realtime since;
+        buf_adr = u_mem.peek(wbm_adr - 32'd4);
+        words   = (int'(wbm_dat_w[13:0]) + 3) / 4;
+        since   = last_status.exists(wbm_adr[31:2]) ? last_status[wbm_adr[31:2]] : 0.0;
+        for (int unsigned k = 0; k < words; k++) begin
+          logic [31:2] w;
+          w = buf_adr[31:2] + 30'(k);
+          if (!ack_time.exists(w) || ack_time[w] < since) begin
+            fail($sformatf(
+                 "channel %0d: status written at %08x before data word %0d of its frame was acknowledged",
+                 ring_ranges[i].chan,
+                 wbm_adr,
+                 k
+                 ));
+            break;
+          end
+        end
+        last_status[wbm_adr[31:2]] = $realtime;
+        order_checks++;
+      end
+    end
+  end
+
   ////// Host program (stim/prog.txt) //////
 
   task automatic run_prog();
@@ -617,6 +659,7 @@ module tb_mdh_top;
     $fdisplay(fd, "offered_beats %0d", u_mem.offered);
     $fdisplay(fd, "stalled_beats %0d", u_mem.stalled);
     $fdisplay(fd, "status_writes %0d", status_writes);
+    $fdisplay(fd, "order_checks %0d", order_checks);
     $fdisplay(fd, "events_written %0d", ev_written);
     $fdisplay(fd, "cycles_total %0d", u_mem.cycles);
     $fdisplay(fd, "bus_errors %0d", u_mem.err_responses);
