@@ -522,8 +522,12 @@ position; map swap in each direction on every highway; fenced write waiting;
 four bursts outstanding; ERR in the middle of a burst; event queue full;
 coalescing by count and by time; each command in each channel state.
 
-Not yet run
------------
+Runs
+----
 
-Everything above needs the RTL; until it lands ``make test`` runs the
-environment's self-tests.
+``make test`` runs the self-tests, the unit tests and every top-level case except
+the full-load ones in both configurations; ``make fullload`` runs ``fullload``,
+``fullload_1024`` and ``fullload_bunch`` (about 80 s each); ``make sim`` runs
+``ref30``. Known failures are listed in ``dv/tests/known_failures.txt`` and
+``known_issues.rst``; they run, are reported as KNOWN, and fail the run if they
+pass. Coverage, formal proofs and mutants are not run yet.

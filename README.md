@@ -61,12 +61,21 @@ checker's latency over every received frame):
 | `fullload_bunch`: 1,024 channels, 32-octet frames, closes bunched in one 125 us | 9,216 rx latencies | 0 / 0 / 0 | 41.4 % (not a target) | 182.9 us | <= 250 us |
 | `ref30`: the 30-channel reference case, both directions (`make sim`) | 120 rx latencies | 0 / 0 / 0 | - | 4.7 us | - |
 
-Every received ring and decoded transmit line in these runs matches the
-reference model frame for frame; the one difference the checker reports is the
-receive RING_EMPTY event (see `doc/known_issues.rst`). Unchanged channels lose
-no frame across the map changes (the checker compares every channel). The
-32-octet-only load exceeds 40 % as the budget in `doc/architecture.rst`
-predicts (36 to 49 %); it is not one of the requirement's targets.
+Each of these runs passes its check: every received ring and decoded transmit
+line matches the reference model frame for frame, every event matches, the
+targets are checked by the checker (`overrun`, `underrun`, `lost` = 0, busy
+< 40 % for the requirement's loads, latency <= 250 us), and the harness checked
+at each of the 729 / 1,185 / 9,216 receive status writes that every data word of
+its frame had been acknowledged first. Unchanged channels lose no frame across
+the map changes (the checker compares every channel). The 32-octet-only load
+exceeds 40 % as the budget in `doc/architecture.rst` predicts (36 to 49 %); it is
+not one of the requirement's targets.
+
+`make lint test elab` on a clean clone (`.ci/run`): 5.5 minutes on this 8-core
+machine; 54 tests pass (model and BFM self-tests, unit tests of the receive and
+transmit engines, highway bank, maps, DMA and master, registers; every
+top-level case of `doc/verification.rst` except the full-load runs, in both
+configurations), 2 known failures (`doc/known_issues.rst`).
 
 Not run yet: synthesis and static timing (`make synth`), coverage, formal,
 mutants, layout.
