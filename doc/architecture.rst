@@ -826,9 +826,9 @@ start    engine token (STOPPED -> HUNT); DMA unparks;       engine token (STOPPE
          done at once                                       done at once
 stop     engine token (``stop_req``); the engine goes       DMA stops fetching new descriptors (finishes the
          STOPPED after the frame in flight; CMD_DONE when   frame it is reading); the engine sends what is in
-         the DMA has written its status (``stopped`` in     the pool, then STOPPED; CMD_DONE then. Frames not
-         the wp mirror and ``rp`` = ``wp``); waits while    fetched keep ``OWN`` = 1
-         the ring is empty
+         the DMA has written its status (``stopped`` in     the pool, then STOPPED; then the DMA writes back
+         the wp mirror and ``rp`` = ``wp``); waits while    every sent frame; CMD_DONE then. Frames not
+         the ring is empty                                  fetched keep ``OWN`` = 1
 abort    engine token: the frame in flight is closed with   DMA parks and quiesces; engine token: abort on the
          ABORT now; then as stop                            line if in a frame (it counts as sent), drop the
                                                             rest of the pool, STOPPED; the DMA writes back the

@@ -128,8 +128,9 @@ R7     Watchdog arming missing: unclocked highways        M    documented (armed
        post CLK_LOSS and LOA after reset; LOA(1) twice         posted only when ALIGNED falls                     case (late framers)
 R8     Reset in mid-frame lets a flag close the cut       M    a reset in DATA or FCS appends the abort 0xFE      ``cmd`` (transmit reset
        frame; a cut prefix may pass its FCS                    after the pending bits                             in mid-frame)
-R9     Transmit stop posts CMD_DONE before the last       M    not fixed: known issue (software must wait for     none
-       write-back; software reads a sent frame as unsent       FRAME_DONE or rescan after reset)
+R9     Transmit stop posts CMD_DONE before the last       M    a third step: once the engine has stopped, the     ``cmd`` (transmit stop
+       write-back; software reads a sent frame as unsent       DMA answers the stop when every sent frame is      with frames pooled)
+                                                               written back
 R10    ``line_ok`` is sampled a slot ahead: a closing     M    not fixed: the frame is lost with the line in any  none
        flag sent at the LOA boundary is discarded, the         case and LOA is reported; known issue
        frame counted as sent

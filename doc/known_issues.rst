@@ -24,9 +24,6 @@ Behaviour known to be incomplete
 =====================================  ==========================================================
 Item                                   Reason / state
 =====================================  ==========================================================
-Transmit stop completion               CMD_DONE follows the engine reaching STOPPED, before the
-                                       DMA has written back the last sent frame (design review
-                                       R9); software waits for that frame's FRAME_DONE
 Frame at a loss of alignment           ``line_ok`` is sampled one slot ahead, so a closing flag
                                        sent in the slot where alignment is lost is discarded and
                                        the frame counts as sent (R10); LOA is reported

@@ -136,7 +136,7 @@ module mdh_dma_tx_done
     end
   end
 
-  // Transmit stop completes once no frame is part read.
+  // Transmit stop completes once no frame is part read.  // Once the engine has stopped, a stop also waits for every sent frame's write-back.
   assign stop_done_o = chan_valid_i && stop_i && !err_i && !res_i.failed && !res_i.cancelled &&
-      !(st_o.cur_valid && st_o.cur_hdr);
+      !(st_o.cur_valid && st_o.cur_hdr) && (!rp_i.stopped || (rp_i.sent == st_o.returned[7:0]));
 endmodule

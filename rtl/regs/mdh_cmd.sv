@@ -40,10 +40,13 @@ module mdh_cmd
           // Receive: the DMA answers once the engine stopped and all is delivered.
           p = '{tok: 1'b1, dma: 1'b1, dma_op: DmaStop, last: 1'b1};
         end else if (step == 2'd0) begin
-          // Transmit: stop fetching first, then let the engine drain its pool.
+          // Transmit: stop fetching first, then let the engine drain its pool, then
+          // let the DMA write back every frame sent.
           p = '{tok: 1'b0, dma: 1'b1, dma_op: DmaStop, last: 1'b0};
+        end else if (step == 2'd1) begin
+          p = '{tok: 1'b1, dma: 1'b0, dma_op: DmaStop, last: 1'b0};
         end else begin
-          p = '{tok: 1'b1, dma: 1'b0, dma_op: DmaStop, last: 1'b1};
+          p = '{tok: 1'b0, dma: 1'b1, dma_op: DmaStop, last: 1'b1};
         end
       end
       CmdAbort: begin

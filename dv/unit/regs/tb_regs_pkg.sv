@@ -131,9 +131,11 @@ package tb_regs_pkg;
         p.tok[0] = 1;
         p.dma[0] = int'(DmaStop);
       end else begin
-        p.n = 2;
+        // Transmit: stop fetching, let the engine drain, then wait for the write-backs.
+        p.n = 3;
         p.dma[0] = int'(DmaStop);
         p.tok[1] = 1;
+        p.dma[2] = int'(DmaStop);
       end
       CmdAbort:
       if (!dir) begin
