@@ -59,7 +59,7 @@ checker's latency over every received frame):
 | `fullload`: 464 channels (2 to 32 slots), 32..1,500 octets | 729 rx latencies | 0 / 0 / 0 | 24.9 % | 6.1 us | < 40 %, <= 250 us |
 | `fullload_1024`: 1,024 channels of 2 slots | 1,185 rx latencies | 0 / 0 / 0 | 32.3 % | 38.6 us | < 40 %, <= 250 us |
 | `fullload_bunch`: 1,024 channels, 32-octet frames, closes bunched in one 125 us | 9,216 rx latencies | 0 / 0 / 0 | 41.4 % (not a target) | 182.9 us | <= 250 us |
-| `ref30`: the 30-channel reference case, both directions (`make sim`) | 120 rx latencies | 0 / 0 / 0 | - | 4.7 us | - |
+| `ref30`: the 30-channel reference case, both directions (`make sim`), one output file per channel and direction | 120 rx latencies | 0 / 0 / 0 | 1.1 % (stall ratio 0.51) | 4.7 us | - |
 
 Each of these runs passes its check: every received ring and decoded transmit
 line matches the reference model frame for frame, every event matches, the
