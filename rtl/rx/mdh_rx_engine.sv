@@ -45,15 +45,14 @@ module mdh_rx_engine
   logic             init_q;
   logic [ChanW-1:0] sweep_q;
 
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      init_q  <= 1'b0;
-      sweep_q <= '0;
-    end else if (!init_q) begin
-      sweep_q <= sweep_q + ChanW'(1);
-      if (sweep_q == ChanW'(C - 1)) init_q <= 1'b1;
-    end
-  end
+  mdh_sweep #(
+    .Depth(C)
+  ) u_sweep (
+    .clk_i,
+    .rst_ni,
+    .addr_o(sweep_q),
+    .done_o(init_q)
+  );
   assign init_done_o = init_q;
 
   ////// R0: issue //////
