@@ -8,15 +8,8 @@ holds the same names, and the runner fails if one of them starts to pass.
 Failing tests
 -------------
 
-=====================================  ==========================================================
-Test                                   Reason
-=====================================  ==========================================================
-``reset_traffic`` (both                RING_EMPTY count of some channels reset in mid-traffic:
-configurations)                        the device posts two (one before the reset, one after),
-                                       the model one; all frames, statuses and other events
-                                       match. Not resolved which reading of "the ring ran dry
-                                       before the reset" the documents mean
-=====================================  ==========================================================
+None. ``reset_traffic`` failed until the model was corrected to expect the RING_EMPTY
+of a ring parked empty by a frame that the reset later cuts (receive plan, D3, item 1).
 
 Behaviour known to be incomplete
 --------------------------------

@@ -181,9 +181,11 @@ def resolve_rx_cmds(sc, intents):
     return out
 
 
-def decode_rx(sc, lines, rx_cmds, shift=0.0, subst_alt=False):
+def decode_rx(sc, lines, rx_cmds, shift=0.0, subst_alt=False, cuts=None):
     """Decode the receive line as the engine sees it: frames per channel,
-    each tagged with its epoch (resets start a new ring)."""
+    each tagged with its epoch (resets start a new ring). cuts, if given,
+    receives per channel the frames a reset cut in flight (dropped without
+    status): epoch, first committed bit, octets completed, reset index."""
     seen = {h: bytearray(buf) for h, buf in lines.items()}
     for sub in sc.rx_substitute:
         first = sub['frames'][1] if subst_alt and len(sub['frames']) > 1 else sub['frames'][0]
@@ -209,6 +211,10 @@ def decode_rx(sc, lines, rx_cmds, shift=0.0, subst_alt=False):
             idx = cap[f] + int(shift * (cap[min(f + 1, sc.nframes)] - cap[f]))
             idx = max(at, min(idx, len(bits)))
             rxr.run(bits, at, idx)
+            if op == 'reset' and cuts is not None and rxr.state == hdlc.OPEN \
+                    and rxr.first >= 0:
+                cuts.setdefault(c, []).append({'epoch': epoch, 'first': rxr.first,
+                                               'octets': len(rxr.octets), 'at': idx})
             rxr.command(op, idx)
             frames.extend((epoch, fr) for fr in rxr.frames)
             rxr.frames = []
@@ -335,10 +341,38 @@ def sc_rx_cmds(sc, c):
             if cmd['chan'] == c and cmd.get('dir', 'rx') == 'rx']
 
 
-def rx_epoch_parks(sc, c, epochs, n_epochs, err):
+def cut_frame_park(sc, c, cut):
+    """Stream position where a frame cut by a reset makes the DMA find the
+    head descriptor not owned, or None. Its ring epoch holds no descriptor
+    for it (one per expected frame); the engine requests after every word
+    it completes while the fill is at least THRESH (architecture,
+    Thresholds), so the first service comes with the THRESH-th word: the
+    fetch finds OWN = 0 and the channel parks, RING_EMPTY (receive plan
+    item 1, "whether or not data are waiting"). Fewer words: no service, no
+    park. Raises where the reset's timing leaves it open."""
+    rx = sc.chans[c]['rx']
+    cap = sc.rx_cap[c]
+    thresh = rx['thresh'] or min(16, rx['units'])
+    need = 4 * thresh                       # octets that complete the THRESH-th word
+    f = frame_at(cap, cut['at'])
+    if cut['octets'] >= need + 1:
+        span = max(1, cut['at'] - cut['first'])
+        return cut['first'] + span * need // max(1, cut['octets'])
+    # the reset lands later in its frame than the model's index: one frame
+    # of the channel's bits (and one octet of hold-back) may still arrive
+    late = margin_bits(cap, f, 1) // 8 + 1
+    if cut['octets'] + late < need:
+        return None
+    raise CaseError('rx channel %d: a reset cuts a frame near its first service request'
+                    % c)
+
+
+def rx_epoch_parks(sc, c, epochs, n_epochs, err, cuts=()):
     """Ring-empty parks of a channel without a pool model: per ring epoch
     (a reset starts one, and clears the DMA state), the ring runs dry after
-    its last frame; a kick that finds it dry parks again."""
+    its last frame; a kick that finds it dry parks again. An epoch with no
+    frame of its own parks when a frame the reset cuts reaches THRESH
+    words (cut_frame_park)."""
     cap = sc.rx_cap[c]
     cmds = sorted(sc_rx_cmds(sc, c), key=lambda x: x[0])
     parks = []
@@ -347,6 +381,11 @@ def rx_epoch_parks(sc, c, epochs, n_epochs, err):
             continue                        # parked for the bus error, never dry
         ents = epochs.get(e, [])
         ends = [en['end'] for en in ents]
+        dry_at = None
+        if not ents:
+            for cut in cuts:
+                if cut['epoch'] == e:
+                    dry_at = cut_frame_park(sc, c, cut)
         kicks = []
         epoch = 0
         for f, op, _ in cmds:
@@ -359,18 +398,24 @@ def rx_epoch_parks(sc, c, epochs, n_epochs, err):
             dry = bool(ends) and pos > ends[-1]
             if ends and abs(pos - ends[-1]) < margin_bits(cap, frame_at(cap, pos)):
                 raise CaseError('rx %s on channel %d too close to the end of its ring' % (op, c))
+            if dry_at is not None and pos > dry_at - margin_bits(cap, frame_at(cap, pos)):
+                raise CaseError('rx %s on channel %d after its ring parked on a cut '
+                                'frame: not modelled' % (op, c))
             if op == 'start':
                 if dry:
                     raise CaseError('rx start on channel %d with its ring dry: a start '
                                     'unparks like a kick; not modelled' % c)
                 continue
             kicks.append((pos, False))
+        if dry_at is not None:
+            parks.append(dry_at)            # parked until the reset; no kick in between
+            continue
         first = ents[0]['end'] if ents else None
         parks += ring_parks(ends, first, None, kicks)
     return parks
 
 
-def rx_expect(sc, decoded, alt=None):
+def rx_expect(sc, decoded, alt=None, cuts=None):
     """Expected rings (per channel, per epoch) and receive events."""
     rings = {}
     events = []
@@ -435,7 +480,7 @@ def rx_expect(sc, decoded, alt=None):
         if rx['desc_limit'] is None and any(r['chan'] == c for r in sc.refills):
             raise CaseError('refill on channel %d without desc_limit' % c)
         if parks is None:
-            parks = rx_epoch_parks(sc, c, epochs, n_epochs, err)
+            parks = rx_epoch_parks(sc, c, epochs, n_epochs, err, (cuts or {}).get(c, ()))
         for pos in parks:
             events.append((EV_RING_EMPTY, 0, c, 0, frame_time(cap, pos) + 0.01))
         # buffer size and truncation

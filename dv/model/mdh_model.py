@@ -41,11 +41,12 @@ def model(name, config):
                     raise cases.CaseError('channel %d: frame boundary near the not-aligned '
                                           'frames %d..%d' % (c, a, b))
     rx_cmds = expect.resolve_rx_cmds(sc, intents)
-    decoded, streams = expect.decode_rx(sc, line, rx_cmds)
+    cuts = {}
+    decoded, streams = expect.decode_rx(sc, line, rx_cmds, cuts=cuts)
     alt = None
     if sc.rx_substitute or any(op == 'abort' for v in rx_cmds.values() for _, op, _ in v):
         alt, _ = expect.decode_rx(sc, line, rx_cmds, shift=0.25, subst_alt=True)
-    rings, rx_events = expect.rx_expect(sc, decoded, alt)
+    rings, rx_events = expect.rx_expect(sc, decoded, alt, cuts)
     events = rx_events + tx_events
     prog, plus, layout = hostprog.build(sc, rings, timelines, events)
     g = Generated()

@@ -360,6 +360,20 @@ def ring_empty_parks():
 
 
 @test
+def cut_frame_parks_empty_ring():
+    # a ring epoch whose only frame the reset cuts holds no descriptor: the
+    # first service (THRESH words) finds OWN = 0 and parks, RING_EMPTY, before
+    # the reset; a channel with frames of its own parks after its last one
+    g = mdh_model.model('reset_traffic', 'minimal')
+    parks = {c: sorted(e[4] for e in g.events if e[0] == expect.EV_RING_EMPTY and e[1] == 0
+                       and e[2] == c) for c in g.rings}
+    for c in (0, 3, 5):
+        assert not g.rings[c][0] and len(parks[c]) == 2 and parks[c][0] < 40, (c, parks[c])
+    for c in (2, 6, 7):
+        assert g.rings[c][0] and len(parks[c]) == 2 and parks[c][0] < 40, (c, parks[c])
+
+
+@test
 def clk_loss_posts_loa():
     evs = [(expect.EV_CLK_LOSS, 0, 1, 1, 70.0), (expect.EV_CLK_LOSS, 0, 1, 0, 70.2),
            (expect.EV_LOA, 0, 1, 1, 43.0)]
