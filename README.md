@@ -71,11 +71,13 @@ the map changes (the checker compares every channel). The 32-octet-only load
 exceeds 40 % as the budget in `doc/architecture.rst` predicts (36 to 49 %); it is
 not one of the requirement's targets.
 
-`make lint test elab` on a clean clone (`.ci/run`): 5.5 minutes on this 8-core
-machine; 54 tests pass (model and BFM self-tests, unit tests of the receive and
+`make lint test elab` on a clean clone (`.ci/run`): 7.2 minutes on this 8-core
+machine; 56 tests pass (model and BFM self-tests, unit tests of the receive and
 transmit engines, highway bank, maps, DMA and master, registers; every
 top-level case of `doc/verification.rst` except the full-load runs, in both
-configurations), 2 known failures (`doc/known_issues.rst`).
+configurations), no known failures.
 
-Not run yet: synthesis and static timing (`make synth`), coverage, formal,
+Synthesis of the minimal configuration (`syn/synth.tcl`, `syn/sta.tcl`, run by
+hand, no make target yet): 85.7 k cells, 1.78 mm2 of cells; no timing is claimed
+(`doc/known_issues.rst`). Not run yet: line-card synthesis, coverage, formal,
 mutants, layout.
