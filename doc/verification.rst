@@ -111,6 +111,23 @@ Conventions of the model where the plan leaves a choice:
   each CLK_LOSS (INFO 1).
 - ``+err_addr`` answers ERR to every access to that word; ``+fp_fault<h>`` may
   repeat, and early or late moves the pulse only, not the data.
+- Transmit underruns (case key ``underruns``): ``+hold`` delays the answer to
+  the first read of word w of frame k's buffer. The model predicts frame k
+  aborted on the line after its first 4w octets (the words before w are in the
+  pool, since answers come in order), one UNDERRUN with ``INFO`` = k, the
+  number of frames sent before it since the reset (``registers.rst`` leaves
+  open whether the count includes the frame; the model takes the 0-based
+  number, the value of ``sent`` while the frame is sent), its descriptor
+  written back like a sent frame (and FRAME_DONE), the later frames intact and
+  only later in time. It raises ``CaseError`` unless the outcome is certain:
+  w at least the region's words (the DMA reads into free pool space only, so
+  frame k has started when word w is read), a hold at least twice the time to
+  send a full pool, no other transmit channel with a frame that could start
+  before it is whole in its pool (half the region), no receive pool that could
+  fill during the hold, no commands or bus errors on that channel. Such a case
+  also checks every transmit write-back (``status_wr.txt`` ``t`` lines: ring
+  indices in order, byte 3 = 0), the aborted frame's octets, and the figures
+  ``underrun`` and ``holds_fired`` equal to the model's counts.
 - The check fails on a non-zero ``tb_errors`` in ``figures.txt``. It computes
   ``lat_max_us`` and ``lat_frames`` itself from ``check.json``'s ``rx_close``
   (frame and line bit of each closing flag, in status-write order),
@@ -157,6 +174,8 @@ receive frame         ``len``, ``payload``, ``flags`` before it, ``share_zero``,
 ``cmds_all``          the same for every channel
 ``refills``           [{chan, at_frame or gap_after}]: withheld descriptors, kick
 ``bus_errors``        [{dir, chan, kind data/desc, frame}]
+``underruns``         [{chan, frame, word, us}]: the first read of that word of
+                      that transmit frame's buffer answered ``us`` late
 ``rx_substitute``     [{hwy, frames [nominal, other], count}]: frames the engine
                       sees as 0xFF while not aligned
 ``prog``              [{frame, hwy, lines}]: more program lines; ``?`` and
@@ -240,6 +259,10 @@ does not depend on process order.
    - Every access to an ``err_addr`` word gets ERR and leaves the word
      unchanged. Beat-number errors are not implemented (the plusargs have no
      way to name a beat).
+   - Held reads (``add_hold(lo, hi, cycles)``): the first read of a word in
+     [lo, hi) is answered ``cycles`` later than drawn; answers stay in order,
+     so every later answer waits too. Each window fires once
+     (``holds_fired``).
    - Checks of the master: STB only with CYC; a stalled request keeps STB, WE,
      ADR, SEL and, on writes, DAT; CYC held while answers are due; a new
      request's WE equal to that of the answers still due (an answer is due
@@ -348,7 +371,7 @@ plusarg given again on the command line replaces a single-valued setting and
 adds to a repeatable one (the command line shows only the first of each).
 Defaults: ``stall`` 0, ``ack_min`` = ``ack_max`` = 1, ppm and phase 0,
 ``drain_us`` 500, ``seed`` 1, ``eq_size`` 4; no event queue and no ring unless
-given. Two plusargs are added to the documented set:
+given. Three plusargs are added to the documented set:
 
 ==========================  ================================================================
 Plusarg                     Meaning
@@ -357,6 +380,8 @@ Plusarg                     Meaning
                             (repeatable)
 ``+timeout_us=<n>``         global timeout. Default: longest receive stimulus + ``drain_us``
                             + 10 ms
+``+hold=<lo>:<hi>:<n>``     the first read of a word in [lo, hi) (byte addresses, hex) is
+                            answered n core cycles late (repeatable)
 ==========================  ================================================================
 
 Program lines:
@@ -419,7 +444,7 @@ Key                    Definition
 
 Extra keys: ``offered_beats``, ``stalled_beats``, ``status_writes``,
 ``events_written``, ``cycles_total`` (since reset), ``bus_errors`` (ERR
-answers), ``tb_errors``.
+answers), ``holds_fired`` (held reads that fired), ``tb_errors``.
 
 Latency. The model knows each receive frame's closing flag: frame f of highway
 h and the line bit p (0 .. 8 * ``NumSlots`` - 1) of the flag's last bit. The
@@ -483,6 +508,9 @@ Test                        What it shows                                       
                             that channel stops with BUS_ERR, others exact
 ``cmd``                     start, stop, abort, reset per direction with frames in          commands
                             flight, back to back
+``tx_underrun``             a host read in one superchannel frame held 400 us: that frame   transmit underrun
+                            aborted, one UNDERRUN (its sent number), written back; every
+                            other frame of every channel and direction exact
 ``map_swap``                100 map changes on random highways while traffic runs;          hitless swap
                             unchanged channels lose nothing
 ``fp_faults``               missing, early, late pulses: LOA after three bad frames,        frame-pulse check

@@ -1,6 +1,7 @@
 // mdh_wb_mem_bfm.sv: host memory as a Wishbone B4 pipelined slave: STALL with probability p per
 // cycle, in-order ACK after a random latency, ERR at chosen words, a checker of the master, and
-// occupancy counters. The mon_* outputs repeat each response in the cycle it is on the bus.
+// occupancy counters, and held reads (the first read of a word in a window is answered late).
+// The mon_* outputs repeat each response in the cycle it is on the bus.
 `timescale 1ns / 1ps
 module mdh_wb_mem_bfm #(
   parameter int unsigned AddrW = 32,
@@ -44,6 +45,13 @@ module mdh_wb_mem_bfm #(
   int unsigned ack_max = 1;
   int unsigned rng = 32'h1;
   bit err_word[word_addr_t];
+  // Held reads: the first read of a word in [lo, hi) is answered hold_cycles later than drawn
+  // (answers stay in order, so every later answer waits too); each window fires once.
+  logic [AddrW-1:0] hold_lo[$];
+  logic [AddrW-1:0] hold_hi[$];
+  int unsigned hold_cycles[$];
+  bit hold_done[$];
+  int unsigned holds_fired = 0;
   logic [31:0] mem[word_addr_t];
 
   // Counters since reset release.
@@ -82,6 +90,14 @@ module mdh_wb_mem_bfm #(
   // Every access to this word is answered with ERR and changes nothing.
   function automatic void add_err_addr(logic [AddrW-1:0] adr);
     err_word[adr[AddrW-1:2]] = 1'b1;
+  endfunction
+
+  // The first read of a word in [lo, hi) gets its answer cycles later.
+  function automatic void add_hold(logic [AddrW-1:0] lo, logic [AddrW-1:0] hi, int unsigned cycles);
+    hold_lo.push_back(lo);
+    hold_hi.push_back(hi);
+    hold_cycles.push_back(cycles);
+    hold_done.push_back(1'b0);
   endfunction
 
   function automatic void preload(logic [AddrW-1:0] adr, logic [31:0] dat);
@@ -254,6 +270,15 @@ module mdh_wb_mem_bfm #(
           lat   = ack_min + xorshift32(rng) % (ack_max - ack_min + 1);
           // Latency counts edges from acceptance to the edge that samples the response.
           r.due = cycles + longint'(lat) - 1;
+          if (!wb_we_i) begin
+            foreach (hold_lo[i]) begin
+              if (!hold_done[i] && wb_adr_i >= hold_lo[i] && wb_adr_i < hold_hi[i]) begin
+                hold_done[i] = 1'b1;
+                holds_fired++;
+                r.due += longint'(hold_cycles[i]);
+              end
+            end
+          end
           if (r.due <= last_due) r.due = last_due + 1;  // in order
           last_due = r.due;
           rsp_q.push_back(r);

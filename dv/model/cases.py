@@ -191,6 +191,7 @@ def expand(name, config, raw=None):
     sc.swap_all = spec.get('swap_all', True)
     sc.prog = spec.get('prog', [])
     sc.bus_errors = spec.get('bus_errors', [])
+    sc.underruns = spec.get('underruns', [])
     sc.refills = spec.get('refills', [])
     sc.rx_substitute = spec.get('rx_substitute', [])
     sc.map_busy_probe = spec.get('map_busy_probe', False)

@@ -533,6 +533,7 @@ class TxTimeline:
         self.out = []            # items: dict kind, payload, index, epoch, s, e, wb
         self.dry = []            # ring-empty parks: channel bit positions
         self.free = 0
+        self.underrun = {}       # ring index (epoch 0) -> octets sent before the abort
 
     def nbits(self, payload):
         return tx_bits(payload, self.tx['fcs'])
@@ -601,8 +602,15 @@ class TxTimeline:
             self._sent(i, s, e)
 
     def _sent(self, i, s, e):
-        self.out.append({'kind': 'frame', 'payload': self.ring[i], 'index': i,
-                         'epoch': self.epoch, 's': s, 'e': e, 'wb': True})
+        if self.epoch == 0 and i in self.underrun:
+            # underrun: the abort on the line after the octets present; the frame
+            # counts as sent and its descriptor is written back
+            self.out.append({'kind': 'abort', 'payload': self.ring[i], 'index': i,
+                             'epoch': self.epoch, 's': s, 'e': e, 'wb': True,
+                             'prefix': self.underrun[i]})
+        else:
+            self.out.append({'kind': 'frame', 'payload': self.ring[i], 'index': i,
+                             'epoch': self.epoch, 's': s, 'e': e, 'wb': True})
         self.free = e
 
     def in_flight(self, t):
@@ -715,6 +723,7 @@ def tx_expect(sc):
         tl.setup_start = sf is None
         tl.start(tl.cap[sf if sf is not None else min(sc.lead, 4)])
         timelines[c] = tl
+    events.extend(tx_underruns(sc, timelines))
     for cmd in sc.cmds:
         if cmd.get('dir') != 'tx':
             continue
@@ -767,6 +776,100 @@ def tx_expect(sc):
     return timelines, events
 
 
+def hold_window(sc, u, tx_plan):
+    """(lo, hi, cycles) of the held read for an underrun entry: word u['word']
+    of frame u['frame']'s buffer; 80 core cycles per microsecond."""
+    addr, _ = tx_plan[u['chan']]['bufs'][0][u['frame']]
+    lo = addr + 4 * u['word']
+    return lo, lo + 4, int(round(u['us'] * 80))
+
+
+def tx_underruns(sc, timelines):
+    """Transmit underruns forced by a held host read (case key ``underruns``:
+    chan, frame k, word w of frame k's buffer, us). The read of word w is
+    answered ``us`` late, and Wishbone answers in order, so the whole bus waits.
+
+    Per architecture.rst (transmit engine and DMA plan): the DMA reads a word
+    only into free pool space, so with w >= the region's words W the engine
+    has consumed frame k's first words when word w is read: frame k is in DATA.
+    It consumes the at most W words in the pool and then misses octet 4w: the
+    abort on the line, UNDERRUN with INFO = the frame's sent number (frames
+    sent before it since the reset), SKIP; the frame counts as sent and its
+    descriptor is written back (OWN = 0). Later frames go out intact.
+
+    Raises CaseError where the outcome depends on timing: a hold too short to
+    drain the pool, other transmit channels whose frames could start before
+    they are whole in the pool (they would underrun too), receive pools that
+    could fill during the hold."""
+    events = []
+    seen = set()
+    for u in sc.underruns:
+        c, k, w, us = u['chan'], u['frame'], u['word'], u['us']
+        tl = timelines.get(c)
+        if tl is None or c in seen:
+            raise CaseError('underrun on channel %d: no transmit, or a second one' % c)
+        seen.add(c)
+        if any(cmd['chan'] == c and cmd.get('dir') == 'tx' for cmd in sc.cmds) or \
+                any(b['chan'] == c and b['dir'] == 'tx' for b in sc.bus_errors):
+            raise CaseError('underrun on channel %d with commands or bus errors: not modelled'
+                            % c)
+        if not 0 <= k < len(tl.ring) or not tl.sched:
+            raise CaseError('underrun on channel %d: no frame %d' % (c, k))
+        region = tl.region_bytes // 4
+        n = len(tl.ring[k])
+        if w < region:
+            raise CaseError('underrun on channel %d: word %d inside the first %d words; frame '
+                            '%d may not have started when the read is held' % (c, w, region, k))
+        if 4 * w + 8 > n:
+            raise CaseError('underrun on channel %d: word %d not inside frame %d (%d octets)'
+                            % (c, w, k, n))
+        j = [i for i, _, _ in tl.sched].index(k)
+        _, s_k, e_k = tl.sched[j]
+        f = frame_at(tl.cap, s_k)
+        per_frame = tl.cap[f + 1] - tl.cap[f]           # channel bits per 125 us
+        drain_us = 125.0 * (4 * region * 10) / per_frame  # stuffed worst case
+        if us < 2 * drain_us + 20:
+            raise CaseError('underrun on channel %d: a hold of %d us may not drain a pool of '
+                            '%d words (%.0f us)' % (c, us, region, drain_us))
+        # the abort, then SKIP until the rest of the frame has arrived after the hold
+        tl.underrun[k] = 4 * w
+        hold_bits = {}
+        for c2, tl2 in timelines.items():
+            f2 = min(f, len(tl2.cap) - 2)               # the same line frame
+            hold_bits[c2] = int((tl2.cap[f2 + 1] - tl2.cap[f2]) * (us / 125.0 + 2)) + 1
+        shift = hold_bits[c]
+        tl.sched = tl.sched[:j + 1] + [(i, s + shift, e + shift) for i, s, e in tl.sched[j + 1:]]
+        t_us = frame_time(tl.cap, s_k)
+        for c2, tl2 in timelines.items():
+            if c2 == c:
+                continue
+            half = 2 * tl2.tx['units']
+            for p in tl2.ring:
+                if (len(p) + 3) // 4 + 1 >= half:
+                    raise CaseError('underrun on channel %d: channel %d has frames of %d '
+                                    'octets, which may start before they are whole in a pool '
+                                    'of %d words and underrun in the hold'
+                                    % (c, c2, len(p), 2 * half))
+            # its frames after the hold start may wait for the bus: later, not changed
+            t2 = tl2.cap[min(int(t_us), len(tl2.cap) - 1)]
+            tl2.sched = [(i, s, e) if s < t2 else (i, s + hold_bits[c2], e + hold_bits[c2])
+                         for i, s, e in tl2.sched]
+        for c2, o in sc.chans.items():
+            if o['rx'] is None or c2 not in sc.rx_cap:
+                continue
+            cap = sc.rx_cap[c2]
+            per = max(cap[i + 1] - cap[i] for i in range(len(cap) - 1))
+            fill = per * (us / 125.0 + 2) / 8.0
+            thresh = o['rx']['thresh'] or min(16, o['rx']['units'])
+            if fill + 4 * thresh + 16 > 16 * o['rx']['units'] / 2:
+                raise CaseError('underrun on channel %d: receive channel %d may fill its pool '
+                                '(%d units) in the %d us hold' % (c, c2, o['rx']['units'], us))
+        sent = j + len(tl.out)                       # frames sent before it since the reset
+        events.append((EV_UNDERRUN, 1, c, sent & 0xFF,
+                       frame_time(tl.cap, s_k + 8 * 4 * w)))
+    return events
+
+
 def tx_items_lines(tl):
     return ['ABORT' if it['kind'] == 'abort' else bytes(it['payload']).hex()
             for it in tl.out]
@@ -797,6 +900,8 @@ def synth_tx_stream(sc, tl, nbits):
             w.flags(mf)
         if it['kind'] == 'abort':
             k = max(0, min(len(it['payload']), int((it['e'] - len(w)) / 8.2)))
+            if 'prefix' in it:
+                k = it['prefix']
             w.data_bytes(it['payload'][:k])
             if it['wb']:
                 w.abort()                   # abort command: 0xFE on the line

@@ -4,7 +4,7 @@
 import math
 
 from cases import CaseError
-from expect import OPS, DIRS, EV_LOA, clk_loss_loa, setup_events
+from expect import OPS, DIRS, EV_LOA, clk_loss_loa, setup_events, hold_window
 
 REG = {'ID': 0x000, 'VERSION': 0x004, 'CAPS': 0x008, 'CTRL': 0x00C, 'STATUS': 0x010,
        'CMD': 0x014, 'MAP_SWAP': 0x018, 'MAP_BUSY': 0x01C, 'HWY_STATUS': 0x020,
@@ -353,6 +353,8 @@ def plusargs(sc, rx_plan, tx_plan, rings, eq_base, eq_size):
             buf = p['bufs'][0][b['frame']]
             addr = buf if b['dir'] == 'rx' else buf[0]  # first word of the buffer
         plus.append('+err_addr=%08x' % addr)
+    for u in sc.underruns:
+        plus.append('+hold=%08x:%08x:%d' % hold_window(sc, u, tx_plan))
     for h in range(sc.H):
         plus.append('+ppm%d=%d' % (h, sc.ppm[h]))
         plus.append('+phase%d=%d' % (h, sc.phase_ns[h]))

@@ -121,6 +121,26 @@ def compare_tx(c, exp, got, fails):
         fails.append('channel %d: expected %d transmit frames got %d' % (c, len(exp), len(got)))
 
 
+def compare_tx_wb(info, out, fails):
+    """Transmit write-backs per channel: ring indices in order, byte 3 = 0."""
+    got = {}
+    for r in read_lines(os.path.join(out, 'status_wr.txt')) or []:
+        p = r.split()
+        if p[1] == 't':
+            got.setdefault(int(p[2]), []).append((int(p[3]), int(p[4], 16)))
+    for c, want in sorted((int(c), v) for c, v in info['tx_wb'].items()):
+        g = got.get(c, [])
+        for n, (i, word) in enumerate(g):
+            if word >> 24:
+                fails.append('channel %d write-back %d (index %d): byte 3 %02x, expected 00'
+                             % (c, n, i, word >> 24))
+                break
+        gi = [i for i, _ in g]
+        if gi != want:
+            fails.append('channel %d transmit write-backs: expected indices %s got %s'
+                         % (c, want, gi))
+
+
 def parse_events(lines):
     out = []
     for line in lines or []:
@@ -264,6 +284,19 @@ def check(case, rundir, write_decoded=True, parts=('rx', 'tx', 'events', 'figure
                     fh.write('# decoded from the captured transmit line\n')
                     fh.write(''.join(x + '\n' for x in got))
             compare_tx(c, e, got, fails)
+            want = info.get('tx_abort_prefix', {}).get(str(c))
+            if want:
+                frames = list(hdlc.decode_fast(streams.get(c, [])))
+                for n, hexp in sorted((int(n), v) for n, v in want.items()):
+                    g = frames[n] if n < len(frames) else None
+                    if g is None or g.kind == 'close' or g.octets.hex() != hexp:
+                        fails.append('channel %d frame %d: expected an abort after %d octets '
+                                     '%s, got %s' % (c, n, len(hexp) // 2, hexp[:16],
+                                                     'nothing' if g is None else '%s of %d '
+                                                     'octets %s' % (g.kind, len(g.octets),
+                                                                    g.octets[:8].hex())))
+        if 'tx_wb' in info:
+            compare_tx_wb(info, out, fails)
     if info['events'] != 'off' and 'events' in parts:
         e = parse_events(read_lines(os.path.join(exp, 'events.txt')))
         got = read_lines(os.path.join(out, 'events.txt'))

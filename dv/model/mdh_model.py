@@ -105,9 +105,31 @@ def write(g, outdir):
                 for c, epochs in sorted(g.rings.items())},
             'rx_hwy': {str(c): h for c, h in sc.rx_hwy.items()},
             'events': sc.events_mode, 'events_ignore': [list(x) for x in sc.events_ignore],
-            'targets': sc.targets}
+            'targets': targets(g)}
+    if sc.underruns:
+        # transmit write-backs (out/status_wr.txt 't' lines): every frame sent or
+        # aborted by underrun returns its descriptor, in ring order, OWN = 0 and
+        # bits [30:24] = 0 (only byte 3 is written)
+        info['tx_wb'] = {str(c): [it['index'] for it in tl.out if it['wb']]
+                         for c, tl in sorted(g.timelines.items())}
+        # an underrun's abort follows the octets that were in the pool: 4 * word
+        info['tx_abort_prefix'] = {
+            str(c): {str(n): bytes(it['payload'][:it['prefix']]).hex()
+                     for n, it in enumerate(tl.out) if 'prefix' in it}
+            for c, tl in sorted(g.timelines.items()) if any('prefix' in it for it in tl.out)}
     with open(os.path.join(exp, 'check.json'), 'w') as fh:
         json.dump(info, fh)
+
+
+def targets(g):
+    """The case's targets; with held reads also the UNDERRUN count the model
+    expects and the holds that must have fired."""
+    t = dict(g.sc.targets)
+    if g.sc.underruns:
+        n = sum(1 for ev in g.events if ev[0] == expect.EV_UNDERRUN)
+        t.setdefault('underrun', '==%d' % n)
+        t.setdefault('holds_fired', '==%d' % len(g.sc.underruns))
+    return t
 
 
 def generate(name, config, outdir):

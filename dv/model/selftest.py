@@ -1,4 +1,5 @@
 # Self-tests of the reference model, the generated programs and the checker.
+import json
 import multiprocessing
 import os
 import random
@@ -425,6 +426,43 @@ def revised_event_rules_in_cases():
 
 
 @test
+def tx_underrun_expectation():
+    # a held read in frame k's buffer: frame k aborts after 4 * word octets, one
+    # UNDERRUN with INFO = k (sent count), every descriptor written back, the
+    # hold and the UNDERRUN count in the targets; later frames intact
+    for config in ('minimal', 'linecard'):
+        g = mdh_model.model('tx_underrun', config)
+        u = g.sc.underruns[0]
+        c, k, w = u['chan'], u['frame'], u['word']
+        tl = g.timelines[c]
+        kinds = [it['kind'] for it in tl.out]
+        assert kinds == ['frame'] * k + ['abort'] + ['frame'] * (len(tl.ring) - k - 1), kinds
+        assert all(it['wb'] for it in tl.out) and tl.out[k]['prefix'] == 4 * w
+        assert [bytes(it['payload']) for it in tl.out] == [bytes(p) for p in tl.ring]
+        und = [ev for ev in g.events if ev[0] == expect.EV_UNDERRUN]
+        assert [ev[:4] for ev in und] == [(expect.EV_UNDERRUN, 1, c, k)], und
+        assert not any(it['kind'] == 'abort' for c2, t2 in g.timelines.items() if c2 != c
+                       for it in t2.out)
+        addr = g.layout['tx_plan'][c]['bufs'][0][k][0] + 4 * w
+        assert '+hold=%08x:%08x:%d' % (addr, addr + 4, 80 * u['us']) in g.plus, g.plus
+        t = mdh_model.targets(g)
+        assert t['underrun'] == '==1' and t['holds_fired'] == '==1', t
+        lines = expect.tx_items_lines(tl)
+        assert lines[k] == 'ABORT' and lines.count('ABORT') == 1
+    # a window the engine may not have reached, a hold too short: refused
+    raw = cases.load_raw('tx_underrun')
+    for change in ({'word': 4}, {'us': 50}):
+        bad = json.loads(json.dumps(raw))
+        bad['underruns'][0].update(change)
+        try:
+            sc = cases.expand('tx_underrun', 'minimal', bad)
+            expect.tx_expect(sc)
+        except cases.CaseError:
+            continue
+        raise AssertionError('underrun %s not refused' % change)
+
+
+@test
 def tx_decoder_flags_and_errors():
     w = hdlc.LineWriter()
     w.ones(20)
@@ -474,7 +512,9 @@ def emulate(g, rundir, extra_frames=16):
     for h in range(sc.H):
         write_hex(os.path.join(out, 'txline_hwy%d.hex' % h), lines[h])
     with open(os.path.join(out, 'figures.txt'), 'w') as fh:
-        fh.write('busy_pct 20\noverrun 0\nunderrun 0\nlost 0\ntx_ufl 0\ntb_errors 0\n')
+        fh.write('busy_pct 20\noverrun 0\nunderrun %d\nlost 0\ntx_ufl 0\ntb_errors 0\n'
+                 % sum(1 for ev in g.events if ev[0] == expect.EV_UNDERRUN))
+        fh.write('holds_fired %d\n' % len(sc.underruns))
     # frame pulses and status writes: every status 10 us after its closing flag
     bit = 125000.0 / (8 * sc.S)
     for h in range(sc.H):
@@ -493,6 +533,12 @@ def emulate(g, rundir, extra_frames=16):
     with open(os.path.join(out, 'status_wr.txt'), 'w') as fh:
         for t, c, i, w in sorted(rows):
             fh.write('%.1f r %d %d %08x\n' % (t, c, i, w))
+        # transmit write-backs: byte 3 of word 1, OWN = 0
+        for c, tl in sorted(g.timelines.items()):
+            for it in tl.out:
+                if it['wb']:
+                    fh.write('%.1f t %d %d %08x\n' % (it['e'], c, it['index'],
+                                                       len(it['payload'])))
     return lines, streams
 
 

@@ -61,6 +61,9 @@ module tb_mdh_top;
   int unsigned ack_min = 1;
   int unsigned ack_max = 1;
   logic [31:0] err_addrs[$];
+  logic [31:0] hold_los[$];
+  logic [31:0] hold_his[$];
+  int unsigned hold_cyc[$];
   real ppm[NumHighways];
   real phase_ns[NumHighways];
   int unsigned fault_frame[NumHighways][$];
@@ -227,6 +230,8 @@ module tb_mdh_top;
     string       value;
     string       left;
     string       right;
+    string       mid;
+    string       last;
     bit          ok;
     bit          ok2;
     int unsigned n;
@@ -246,6 +251,19 @@ module tb_mdh_top;
       ack_max = dec_value(value, ok);
     end else if (key == "err_addr") begin
       err_addrs.push_back(hex_value(value, ok));
+    end else if (key == "hold") begin
+      // <lo hex>:<hi hex>:<cycles>
+      split_colon(value, left, right, ok);
+      if (ok) begin
+        hold_los.push_back(hex_value(left, ok));
+        split_colon(right, mid, last, ok2);
+        ok = ok && ok2;
+        if (ok) begin
+          hold_his.push_back(hex_value(mid, ok));
+          hold_cyc.push_back(dec_value(last, ok2));
+          ok = ok && ok2;
+        end
+      end
     end else if (key == "loopback") begin
       loopback = dec_value(value, ok) != 0;
     end else if (key == "drain_us") begin
@@ -663,6 +681,7 @@ module tb_mdh_top;
     $fdisplay(fd, "events_written %0d", ev_written);
     $fdisplay(fd, "cycles_total %0d", u_mem.cycles);
     $fdisplay(fd, "bus_errors %0d", u_mem.err_responses);
+    $fdisplay(fd, "holds_fired %0d", u_mem.holds_fired);
     for (int h = 0; h < NumHighways; h++) begin
       $fdisplay(fd, "map_changes_hwy%0d %0d", h, swaps_per_hwy[h]);
     end
@@ -687,6 +706,11 @@ module tb_mdh_top;
     build_ring_ranges();
     u_mem.configure(stall_p, ack_min, ack_max, seed);
     foreach (err_addrs[i]) u_mem.add_err_addr(err_addrs[i]);
+    if (hold_los.size() != hold_his.size() || hold_los.size() != hold_cyc.size()) begin
+      fail("bad +hold setting");
+    end else begin
+      foreach (hold_los[i]) u_mem.add_hold(hold_los[i], hold_his[i], hold_cyc[i]);
+    end
     args_ready = 1'b1;
     wait (framers_ready == NumHighways);
     if (timeout_us == 0.0) begin
