@@ -2,12 +2,13 @@
 # make lint test elab   (CI)      make sim   (30-channel case, both directions)
 SHELL := /bin/bash
 CFGS ?= linecard minimal
+SYN_CFGS ?= minimal
 JOBS ?= $(shell nproc)
 BUILD := build
 VFLAGS := --timescale 1ns/1ps -Wall rtl/lint/mdh.vlt
 PY := python3
 
-.PHONY: all lint elab test sim fullload clean
+.PHONY: all lint elab test sim fullload synth clean
 all: lint test elab
 
 lint:
@@ -43,6 +44,16 @@ fullload: | $(BUILD)
 
 sim: | $(BUILD)
 	@$(PY) dv/regress.py test --configs linecard --cases ref30 --top-only --jobs $(JOBS)
+
+# Yosys onto IHP SG13G2 with the SRAM macros, then OpenROAD (buffering, STA) at the slow corner
+# (needs FLOW_HOME and PDK_ROOT); outputs in build/syn_<cfg>/, not committed.
+synth: | $(BUILD)
+	@for c in $(SYN_CFGS); do \
+	  o=$(BUILD)/syn_$$c; mkdir -p $$o; echo "synth: $$c"; \
+	  MDH_CFG=$$c MDH_OUT=$$o yosys -q -l $$o/synth.log -c syn/synth.tcl > /dev/null || exit 1; \
+	  MDH_CFG=$$c MDH_OUT=$$o openroad -no_init -exit syn/sta.tcl > $$o/sta.log || exit 1; \
+	  grep -A3 "Chip area" $$o/synth_stat.txt; cat $$o/sta_summary.txt; \
+	done
 
 clean:
 	rm -rf $(BUILD)

@@ -25,6 +25,7 @@ rtl/lib/mdh_chan_cfg.sv
 rtl/rx/mdh_rx_poolq.sv
 rtl/rx/mdh_rx_engine.sv
 rtl/tx/mdh_tx_issue.sv
+rtl/tx/mdh_tx_pre.sv
 rtl/tx/mdh_tx_symbol.sv
 rtl/tx/mdh_tx_engine.sv
 rtl/buf/mdh_buf_pool.sv

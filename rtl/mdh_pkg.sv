@@ -187,6 +187,34 @@ package mdh_pkg;
     logic [RegionWordW+1:0] rp;       // byte pointer
   } tx_rp_mirror_t;
 
+  // Transmit stage T6: what a request's context alone decides, one stage before the
+  // symbol (the same-channel interlock keeps the context final from T4 on).
+  typedef struct packed {
+    logic [RegionWordW:0]   avail;        // words landed and not consumed, from rp's word
+    logic                   start;        // a frame may start with this request
+    logic [LenW-1:0]        skip_remain;  // SKIP: octets of the frame left after this step
+    logic [RegionWordW+1:0] skip_rp;      // SKIP: rp after this step
+    logic                   skip_freed;   // SKIP: rp leaves a word
+    logic                   skip_empty;   // SKIP: the step ends the frame and empties the pool
+  } tx_pre_t;
+
+  // Words from rp to wp in a ring region of size words (wp == rp: empty).
+  function automatic logic [RegionWordW:0] region_fill(
+      logic [RegionWordW-1:0] wp, logic [RegionWordW-1:0] rp, logic [RegionWordW:0] size);
+    logic [RegionWordW:0] diff;
+    diff = (RegionWordW + 1)'(wp) - (RegionWordW + 1)'(rp);
+    return (wp >= rp) ? diff : diff + size;
+  endfunction
+
+  // Word pointer advanced by k words, modulo the region.
+  function automatic logic [RegionWordW-1:0] region_add(
+      logic [RegionWordW-1:0] w, logic [RegionWordW:0] k, logic [RegionWordW:0] size);
+    logic [RegionWordW+1:0] sum;
+    sum = (RegionWordW + 2)'(w) + (RegionWordW + 2)'(k);
+    return (sum >= (RegionWordW + 2)'(size)) ? RegionWordW'(sum - (RegionWordW + 2)'(size))
+                                             : RegionWordW'(sum);
+  endfunction
+
   ////// Service requests //////
   typedef enum logic [2:0] {
     SvcDone     = 3'd0,  // service ended, nothing left

@@ -14,5 +14,6 @@ yosys abc -liberty $lib -D 12500
 yosys opt_clean -purge
 yosys hilomap -singleton -hicell sg13g2_tiehi L_HI -locell sg13g2_tielo L_LO
 yosys opt_clean
+yosys autoname
 yosys tee -o $out/synth_stat.txt stat -liberty $lib
 yosys write_verilog -noattr -noexpr $out/mdh_top_${cfg}.v

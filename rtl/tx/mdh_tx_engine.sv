@@ -205,6 +205,7 @@ module mdh_tx_engine
   tx_wp_mirror_t s4_wp, s5_wp, s6_wp, s7_wp;
   logic [31:0] s7_word;
   logic s7_tag;
+  tx_pre_t s6_pre, s7_pre;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -242,7 +243,17 @@ module mdh_tx_engine
     s7_wp <= s6_wp;
     s7_word <= pool.rdata;
     s7_tag <= pool.rtag;
+    s7_pre <= s6_pre;
   end
+
+  // T6: what the context alone decides, a stage ahead of the symbol.
+  mdh_tx_pre u_pre (
+    .cfg_i    (s6_cfg),
+    .line_ok_i(s6_q.line_ok),
+    .ctx_i    (s6_ctx),
+    .wp_i     (s6_wp.wp),
+    .pre_o    (s6_pre)
+  );
 
   // T4: the word at rp is read for every request of a channel.
   assign pool.valid = s4_q.valid && s4_q.ctx && !s4_q.tok;
@@ -262,6 +273,7 @@ module mdh_tx_engine
     .need_i    (s7_q.ctx ? s7_q.need : 4'd0),
     .line_ok_i (s7_q.line_ok),
     .ctx_i     (s7_ctx),
+    .pre_i     (s7_pre),
     .word_i    (s7_word),
     .tag_i     (s7_tag),
     .wp_i      (s7_wp.wp),

@@ -1,6 +1,7 @@
 // Transmit stage T7: chooses the next symbol of a channel (data or FCS octet
 // stuffed to 8..10 bits, flag, ones, abort), takes frame headers from the pool,
-// and applies command tokens (doc: Transmit engine).
+// and applies command tokens; what the context alone decides came from T6
+// (mdh_tx_pre) (doc: Transmit engine).
 module mdh_tx_symbol
   import mdh_pkg::*;
 (
@@ -10,6 +11,7 @@ module mdh_tx_symbol
   input logic [3:0] need_i,  // line bits this request takes (popcount of mask)
   input logic line_ok_i,  // the slot reaches the line
   input tx_ctx_t ctx_i,
+  input tx_pre_t pre_i,  // T6's decisions for this context
   input logic [31:0] word_i,  // pool word at rp
   input logic tag_i,
   input logic [RegionWordW-1:0] wp_i,  // words landed (tx wp mirror)
@@ -27,25 +29,8 @@ module mdh_tx_symbol
   localparam logic [7:0] Abort = 8'hFE;  // a zero then seven ones, bit 0 first
 
   logic [SizeW-1:0] size_w;
-  logic [3:0] min_flags;
 
   assign size_w = SizeW'({cfg_i.pool_units, 2'b00});
-  assign min_flags = (cfg_i.min_flags == '0) ? 4'd1 : cfg_i.min_flags;
-
-  function automatic logic [SizeW-1:0] fill(logic [RegionWordW-1:0] wp, logic [RegionWordW-1:0] rp,
-                                            logic [SizeW-1:0] size);
-    logic [SizeW-1:0] diff;
-    diff = SizeW'(wp) - SizeW'(rp);
-    return (wp >= rp) ? diff : diff + size;
-  endfunction
-
-  // Word pointer advanced by k words, modulo the region.
-  function automatic logic [RegionWordW-1:0] add_words(logic [RegionWordW-1:0] w,
-                                                       logic [SizeW-1:0] k, logic [SizeW-1:0] size);
-    logic [SizeW:0] sum;
-    sum = (SizeW + 1)'(w) + (SizeW + 1)'(k);
-    return (sum >= (SizeW + 1)'(size)) ? RegionWordW'(sum - (SizeW + 1)'(size)) : RegionWordW'(sum);
-  endfunction
 
   // Zero insertion after five ones, carried across octets.
   function automatic void stuff(input logic [7:0] b, input logic [2:0] ones_in,
@@ -76,11 +61,9 @@ module mdh_tx_symbol
     tx_ctx_t c;
     logic [RegionWordW-1:0] word;
     logic [1:0] lane;
-    logic [SizeW-1:0] avail;  // landed words not yet consumed, from rp's word
-    logic need, start, idle_sym, hdr_now;
+    logic need, idle_sym, skip_end;
     logic [ 7:0] octet;
     logic [31:0] fcs;
-    logic [SizeW+1:0] avail_bytes, skip;
 
     c = ctx_i;
     sym_o = '0;
@@ -92,13 +75,9 @@ module mdh_tx_symbol
     done_op_o = tok_i ? tok_op_i : CmdStop;
     word = c.rp[RegionWordW+1:2];
     lane = c.rp[1:0];
-    avail = fill(wp_i, word, size_w);
     need = !tok_i && (5'(need_i) > c.acc_n);
     idle_sym = 1'b0;
-    hdr_now = 1'b0;
-    start = 1'b0;
-    avail_bytes = '0;
-    skip = '0;
+    skip_end = 1'b0;
     octet = '0;
     fcs = ~c.crc;
 
@@ -144,15 +123,13 @@ module mdh_tx_symbol
       // Flags that never reach the line do not count.
       if (!line_ok_i) c.flags = '0;
       // The next frame's header is taken while flags or FCS octets go out.
-      if (!c.hdr_ok && lane == 2'd0 && avail != '0 && tag_i
+      if (!c.hdr_ok && lane == 2'd0 && pre_i.avail != '0 && tag_i
           && (c.state == TxIdle || c.state == TxFcs || c.state == TxClose)) begin
         c.remain = word_i[LenW-1:0];
         c.hdr_ok = 1'b1;
-        hdr_now = 1'b1;
-        word = add_words(word, SizeW'(1), size_w);
+        word = region_add(word, SizeW'(1), size_w);
         c.rp = {word, 2'b00};
         freed_o = 1'b1;
-        avail = avail - SizeW'(1);
       end
 
       if (need) begin
@@ -170,12 +147,9 @@ module mdh_tx_symbol
           done_o = 1'b1;
           done_op_o = CmdAbort;
         end else begin
-          // A frame starts with enough of it in the pool and enough flags before it.
-          // The word read with a header is the header: data start with the next request.
-          start = (c.state == TxIdle) && line_ok_i && c.hdr_ok && !hdr_now && (c.flags >= min_flags) && (c.remain != '0)
-              && (avail >= SizeW'((c.remain + LenW'(3)) >> 2)
-                  || avail >= SizeW'({cfg_i.pool_units, 1'b0}));
-          if (start) begin
+          // T6 found the frame startable from the context, so its header was taken
+          // by an earlier request: the word read with a header never starts data.
+          if (pre_i.start) begin
             c.state = TxData;
             c.hdr_ok = 1'b0;
             c.crc = '1;
@@ -183,7 +157,7 @@ module mdh_tx_symbol
           case (c.state)
             TxData: begin
               // A frame whose line went down (alignment lost) ends like an underrun.
-              if (avail == '0 || !line_ok_i) begin
+              if (pre_i.avail == '0 || !line_ok_i) begin
                 // Underrun: abort on the line, drop the rest of the frame as it comes.
                 sym_o = 10'(Abort);
                 sym_n_o = 4'd8;
@@ -198,7 +172,7 @@ module mdh_tx_symbol
                 c.remain = c.remain - LenW'(1);
                 if (lane == 2'd3 || c.remain == '0) begin
                   // Frames are word aligned: the last octet frees its word.
-                  word = add_words(word, SizeW'(1), size_w);
+                  word = region_add(word, SizeW'(1), size_w);
                   c.rp = {word, 2'b00};
                   freed_o = 1'b1;
                 end else begin
@@ -234,21 +208,13 @@ module mdh_tx_symbol
               end
             end
             TxSkip: begin
-              // Move past every byte of the frame already in the pool: no loop.
-              avail_bytes = (SizeW + 2)'({avail, 2'b00}) - (SizeW + 2)'(lane);
-              skip = ((SizeW + 2)'(c.remain) < avail_bytes) ? (SizeW + 2)'(c.remain) : avail_bytes;
-              c.remain = c.remain - LenW'(skip);
-              if (skip != '0) begin
-                word = add_words(word, SizeW'((skip + (SizeW + 2)'(lane)) >> 2), size_w);
-                lane = lane + skip[1:0];
-                freed_o = 1'b1;
-              end
-              if (c.remain == '0) begin
-                if (lane != 2'd0) word = add_words(word, SizeW'(1), size_w);
-                c.rp = {word, 2'b00};
-                c.state = TxIdle;
-              end else begin
-                c.rp = {word, lane};
+              // Past every byte of the frame already in the pool (stepped at T6).
+              c.remain = pre_i.skip_remain;
+              c.rp = pre_i.skip_rp;
+              freed_o = pre_i.skip_freed;
+              if (pre_i.skip_remain == '0) begin
+                c.state  = TxIdle;
+                skip_end = 1'b1;
               end
               idle_sym = 1'b1;
             end
@@ -273,10 +239,10 @@ module mdh_tx_symbol
 
     end  // A stop completes once the pool is empty (the DMA already stopped fetching),
     // or at once while the line is down: frames still in the pool go out after
-    // the next start.
-    if (c.stop_req && c.state == TxIdle && ((!tok_i && !line_ok_i) || (!c.hdr_ok && fill(
-            wp_i, c.rp[RegionWordW+1:2], size_w
-        ) == '0))) begin
+    // the next start. In IDLE without a header, rp moved this request only if a
+    // skip ended.
+    if (c.stop_req && c.state == TxIdle && ((!tok_i && !line_ok_i) || (!c.hdr_ok
+        && (skip_end ? pre_i.skip_empty : (pre_i.avail == '0))))) begin
       c.state = TxStopped;
       c.stop_req = 1'b0;
       done_o = 1'b1;
@@ -285,5 +251,5 @@ module mdh_tx_symbol
     ctx_o = c;
   end
   logic unused;
-  assign unused = &{1'b0, cfg_i.pool_base, cfg_i.thresh};  // used at T4 and T9
+  assign unused = &{1'b0, cfg_i.pool_base, cfg_i.thresh, cfg_i.min_flags};  // used at T4, T6, T9
 endmodule
