@@ -25,19 +25,21 @@ module mdh_tx_pre
   assign lane = ctx_i.rp[1:0];
   assign avail = region_fill(wp_i, word, size_w);
 
-  // SKIP: move past every byte of the frame already in the pool: no loop.
+  // SKIP: move past every byte of the frame already in the pool: no loop. The step
+  // ends on a word boundary when it ends the frame (frames are word aligned).
+  logic [SizeW+1:0] skip_end_byte;  // lane + skip
+  logic [SizeW-1:0] skip_adv;  // words rp moves
+  logic skip_ends;  // the rest of the frame is in the pool
   always_comb begin
     avail_bytes = (SizeW + 2)'({avail, 2'b00}) - (SizeW + 2)'(lane);
     skip = ((SizeW + 2)'(ctx_i.remain) < avail_bytes) ? (SizeW + 2)'(ctx_i.remain) : avail_bytes;
     skip_remain = ctx_i.remain - LenW'(skip);
-    skip_word = word;
-    skip_lane = lane;
-    if (skip != '0) begin
-      skip_word = region_add(word, SizeW'((skip + (SizeW + 2)'(lane)) >> 2), size_w);
-      skip_lane = lane + skip[1:0];
-    end
-    if (skip_remain == '0 && skip_lane != 2'd0)
-      skip_word = region_add(skip_word, SizeW'(1), size_w);
+    skip_ends = (SizeW + 2)'(ctx_i.remain) <= avail_bytes;  // skip_remain == 0, early
+    skip_end_byte = skip + (SizeW + 2)'(lane);
+    skip_adv = skip_ends ? SizeW'((skip_end_byte + (SizeW + 2)'(3)) >> 2)
+                                   : SizeW'(skip_end_byte >> 2);
+    skip_word = region_add(word, skip_adv, size_w);
+    skip_lane = skip_ends ? 2'd0 : skip_end_byte[1:0];
   end
 
   always_comb begin
@@ -49,9 +51,9 @@ module mdh_tx_pre
         && (avail >= SizeW'((ctx_i.remain + LenW'(3)) >> 2)
             || avail >= SizeW'({cfg_i.pool_units, 1'b0}));
     pre_o.skip_remain = skip_remain;
-    pre_o.skip_rp = (skip_remain == '0) ? {skip_word, 2'b00} : {skip_word, skip_lane};
+    pre_o.skip_rp = {skip_word, skip_lane};
     pre_o.skip_freed = (skip != '0);
-    pre_o.skip_empty = (skip_remain == '0) && (region_fill(wp_i, skip_word, size_w) == '0);
+    pre_o.skip_empty = skip_ends && (skip_adv == avail);  // rp reaches wp
   end
 
   logic unused;
