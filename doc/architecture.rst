@@ -506,7 +506,8 @@ T2     map entry                          same-channel interlock; unmapped -> 0x
 T3     ctx, cfg, wp-mirror RAMs           registered
 T4     Q3                                 pool word address ``base + rp/4``; pool read
 T5     pool RAM                           (RAM access)
-T6     pool word, tag                     registered
+T6     pool word, tag; Q5                 registered; from the context alone: region fill,
+                                          frame start test, skip step (``mdh_tx_pre``)
 T7     Q6                                 next symbol: data byte, FCS byte, flag, ones,
                                           abort; CRC; stuff -> 8..10 bits; header take
 T8     Q7                                 append to the bit accumulator, take ``n`` bits,

@@ -22,10 +22,6 @@ Frame at a loss of alignment           ``line_ok`` is sampled one slot ahead, so
                                        the frame counts as sent (R10); LOA is reported
 Line-down transmit cases               R5 (line lost in FCS or closing flag) and R6 (stop while
                                        the line is down) are built but no test covers them yet
-Transmit underrun at the top level     covered by the transmit engine's unit test (host data
-                                       withheld in one channel's long frame: that frame aborted,
-                                       one UNDERRUN, every other frame exact); no top-level case
-                                       withholds host data yet
 Stop then start on a running channel   a start only acts from STOPPED, so a start while a stop
                                        is still pending leaves the channel to stop (documents
                                        silent); tests avoid the sequence
@@ -42,13 +38,13 @@ Not built or not run yet
 =====================================  ==========================================================
 Item                                   State
 =====================================  ==========================================================
-Timing sign-off                        ``syn/synth.tcl`` and ``syn/sta.tcl`` (by hand, no make
-                                       target yet): minimal synthesizes to 85.7 k cells,
-                                       1.78 mm2 of cells; OpenSTA at the slow corner without
-                                       buffering reports -23.3 ns, dominated by unbuffered
-                                       high-fanout nets (16 ns on one flop output), so no timing
-                                       figure is claimed until placement and repair run;
-                                       line-card not synthesized
+80 MHz at the slow corner              missed by 0.76 ns before layout. ``make synth`` (minimal):
+                                       86 k cells, 1.78 mm2 of cells; after ``repair_design``
+                                       buffering, no wires: WNS -0.76 ns, TNS -3.9 ns, 9 endpoints,
+                                       all the DMA's stage-3 state into its stage-4 work entry
+                                       (needs that decision split over two stages). Wire delay
+                                       is not in the figure. Line-card not synthesized to the end
+                                       in this run (Yosys over 30 minutes)
 Coverage, formal, mutants              not started (the next milestone)
 Layout (``make pnr``)                  not started
 32-octet-only load                     master busy 41.4 % (``fullload_bunch``): over 40 %, as the

@@ -40,6 +40,7 @@ Documents: `doc/architecture.rst` (units, budgets), `doc/registers.rst`
 ```
 make lint test elab     # CI: Verilator -Wall and slang per configuration, tests, Yosys checks
 make sim                # the 30-channel reference case, both directions, line-card
+make synth              # Yosys + OpenROAD buffering and STA, minimal (SYN_CFGS=linecard)
 ```
 
 A fresh machine needs Verilator 5.05x, slang, Yosys with read_slang, Verible and
@@ -71,13 +72,15 @@ the map changes (the checker compares every channel). The 32-octet-only load
 exceeds 40 % as the budget in `doc/architecture.rst` predicts (36 to 49 %); it is
 not one of the requirement's targets.
 
-`make lint test elab` on a clean clone (`.ci/run`): 7.2 minutes on this 8-core
-machine; 56 tests pass (model and BFM self-tests, unit tests of the receive and
+`make lint test elab` on a clean clone (`.ci/run`): CI_TIME on this 8-core
+machine; 58 tests pass (model and BFM self-tests, unit tests of the receive and
 transmit engines, highway bank, maps, DMA and master, registers; every
 top-level case of `doc/verification.rst` except the full-load runs, in both
 configurations), no known failures.
 
-Synthesis of the minimal configuration (`syn/synth.tcl`, `syn/sta.tcl`, run by
-hand, no make target yet): 85.7 k cells, 1.78 mm2 of cells; no timing is claimed
-(`doc/known_issues.rst`). Not run yet: line-card synthesis, coverage, formal,
+Synthesis of the minimal configuration (`make synth`: Yosys onto IHP SG13G2
+with the SRAM macros, then OpenROAD `repair_design` buffering and STA at the
+slow corner, no placement): 86 k cells, 1.78 mm2 of cells, WNS -0.76 ns at
+80 MHz on 9 endpoints of the DMA (`doc/known_issues.rst`); wire delay not
+included. Not run yet: line-card synthesis, coverage, formal,
 mutants, layout.
