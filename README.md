@@ -72,7 +72,7 @@ the map changes (the checker compares every channel). The 32-octet-only load
 exceeds 40 % as the budget in `doc/architecture.rst` predicts (36 to 49 %); it is
 not one of the requirement's targets.
 
-`make lint test elab` on a clean clone (`.ci/run`): CI_TIME on this 8-core
+`make lint test elab` on a clean clone (`.ci/run`): 6.2 minutes on this 8-core
 machine; 58 tests pass (model and BFM self-tests, unit tests of the receive and
 transmit engines, highway bank, maps, DMA and master, registers; every
 top-level case of `doc/verification.rst` except the full-load runs, in both
