@@ -77,6 +77,17 @@ def build(name, top, filelists, jobs):
     return os.path.join(mdir, "simv") if rc == 0 else None
 
 
+def passed(rc, log, pattern):
+    """A run passes only with exit status 0 and its bench's PASS line in the log."""
+    if rc != 0:
+        return False
+    try:
+        with open(log) as f:
+            return any(line.startswith(pattern) for line in f)
+    except OSError:
+        return False
+
+
 def tail(path, n=15):
     try:
         with open(path) as f:
@@ -116,11 +127,13 @@ def main():
     units = [] if args.top_only else UNITS
     log = os.path.join(BUILD, "selftest_model.log")
     if not args.top_only:
-        record("selftest_model", run([sys.executable, "dv/run.py", "selftest"], log) == 0, log)
+        rc = run([sys.executable, "dv/run.py", "selftest"], log)
+        record("selftest_model", rc == 0, log)
         simv = build("selftest_bfm", "tb_bfm_selftest", ["dv/tb/tb_bfm_selftest.f"], args.jobs)
         log = os.path.join(BUILD, "selftest_bfm", "run.log")
         record("selftest_bfm", simv is not None and
-               run([simv, "+dir=" + os.path.join(BUILD, "selftest_bfm")], log) == 0, log)
+               passed(run([simv, "+dir=" + os.path.join(BUILD, "selftest_bfm")], log), log,
+                      "PASS tb_bfm_selftest"), log)
 
     # Build every simulator in parallel (each Verilator run uses a few jobs), then run.
     builds = []
@@ -151,7 +164,7 @@ def main():
         if simv is None:
             return ("%s seed %d" % (name, seed), False, os.path.join(BUILD, name, "build.log"))
         log = os.path.join(BUILD, name, "run_seed%d.log" % seed)
-        ok = run([simv, "+seed=%d" % seed, "+verilator+seed+%d" % seed], log) == 0
+        ok = passed(run([simv, "+seed=%d" % seed, "+verilator+seed+%d" % seed], log), log, "PASS")
         return ("%s seed %d" % (name, seed), ok, log)
 
     with cf.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as ex:
@@ -175,11 +188,11 @@ def main():
         if run([sys.executable, "dv/run.py", "gen", case, "--config", cfg, "--out", d],
                os.path.join(d, "gen.log")) != 0:
             return (cfg, case, False, os.path.join(d, "gen.log"))
-        if run([simv, "+dir=" + d], log) != 0:
+        if not passed(run([simv, "+dir=" + d], log), log, "tb_mdh_top: done"):
             return (cfg, case, False, log)
         clog = os.path.join(d, "check.log")
-        ok = run([sys.executable, "dv/run.py", "check", case, "--config", cfg, "--dir", d],
-                 clog) == 0
+        ok = passed(run([sys.executable, "dv/run.py", "check", case, "--config", cfg, "--dir", d],
+                        clog), clog, "PASS " + case)
         return (cfg, case, ok, clog)
 
     with cf.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as ex:

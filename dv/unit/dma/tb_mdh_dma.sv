@@ -1055,6 +1055,7 @@ module tb_mdh_dma;
              cycle, busy_cycles, beats, stat_writes, ev_n, ev_frame, ev_empty, resets);
     if (errors == 0) $display("PASS");
     else $display("FAIL: %0d errors", errors);
-    $finish(errors != 0);
+    if (errors != 0) $fatal(1, "%0d errors", errors);
+    $finish;
   end
 endmodule

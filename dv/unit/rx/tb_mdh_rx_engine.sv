@@ -416,6 +416,7 @@ module tb_mdh_rx_engine;
       if (errors == 0) $display("PASS tb_mdh_rx_engine: %0d frames in, %0d out", sent, got);
       else $display("FAIL tb_mdh_rx_engine: %0d errors, %0d frames in, %0d out", errors, sent, got);
     end
-    $finish(errors != 0);
+    if (errors != 0) $fatal(1, "%0d errors", errors);
+    $finish;
   end
 endmodule

@@ -446,6 +446,7 @@ module tb_mdh_tx_engine;
       else
         $display("FAIL tb_mdh_tx_engine: %0d errors, %0d frames in, %0d out", errors, sent, rcvd);
     end
-    $finish(errors != 0);
+    if (errors != 0) $fatal(1, "%0d errors", errors);
+    $finish;
   end
 endmodule
