@@ -189,7 +189,17 @@ transmit shifter, frame-pulse check, and the three FIFOs to the core.
 Line conventions. The frame pulse is high for one bit clock and is sampled on
 the rising edge at which the first bit of timeslot 0 is sampled. Receive data is
 sampled on the rising edge; transmit data is launched on the rising edge and
-held for one bit (the framer samples it on the falling edge). Bit 0 of a
+held for one bit (the framer samples it on the falling edge). Bit 0 of
+timeslot 0 goes out on the rising edge at which the frame pulse is sampled, so
+receive and transmit frames are aligned bit for bit at the block's pins.
+
+Bit rates. A frame is ``8*NumSlots`` bit clocks from pulse to pulse; the block
+needs no fixed rate. Line-card runs 128 slots at 8.192 MHz (8 kHz frames).
+Minimal runs 32 slots at 2.048 MHz for 8 kHz frames, and its two highways also
+run at up to 8.192 MHz (32 kHz frames): four times the byte rate of 64 slots is
+256 bytes per 125 us, an eighth of line-card's load, and the transmit prefetch
+budget below is that of two highways instead of sixteen. The tests run minimal
+at 2.048 MHz only. Bit 0 of a
 timeslot byte inside the block is the first bit on the line (the telecom
 "bit 1"). Mask bit i selects line bit i, so Nx56 (the first seven bits, bit 8 is
 robbed) is mask ``0x7F``.
@@ -808,7 +818,12 @@ Registers and events (``mdh_regs``, ``mdh_evq``)
 Slave. Wishbone B4 pipelined, one request accepted per cycle when not stalled,
 responses in order, one cycle of latency for flop registers and three for
 RAM-backed windows (the slave stalls while a RAM answer is pending or a RAM
-port is busy). ERR answers: an unmapped address, any access with ``SEL`` not
+port is busy). ``wbs_stall_o`` is combinational from ``wbs_adr_i``,
+``wbs_we_i`` and ``wbs_sel_i`` (address decode of the window and of ``CMD``,
+then an AND with registered busy flags), an input-to-output path that an
+interconnect which registers nothing between its master and this slave must
+close in its own timing; the block's SDC constrains it with the Wishbone input
+and output delays. ERR answers: an unmapped address, any access with ``SEL`` not
 4'hF, a write to a read-only register, a shadow-map write to a highway whose
 swap is pending or copying. A command write while the command FIFO is full
 stalls; it is not an error.

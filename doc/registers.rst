@@ -13,21 +13,33 @@ C = ``NumChannels``, H = ``NumHighways``, S = ``NumSlots``.
 Address map
 -----------
 
-===================  ===========================  =============================
-Range                Window                       Entry
-===================  ===========================  =============================
-0x00000 - 0x000FF    global registers             below
-0x10000 - 0x11FFF    receive map, shadow (RW)     ``0x10000 + 4*(h*S + s)``
-0x12000 - 0x13FFF    receive map, active (RO)     ``0x12000 + 4*(h*S + s)``
-0x14000 - 0x15FFF    transmit map, shadow (RW)    ``0x14000 + 4*(h*S + s)``
-0x16000 - 0x17FFF    transmit map, active (RO)    ``0x16000 + 4*(h*S + s)``
-0x40000 - 0x47FFF    channel configuration (RW)   ``0x40000 + 32*c``, 8 words
-0x50000 - 0x53FFF    channel DMA status (RO)      ``0x50000 + 16*c``, 4 words
-===================  ===========================  =============================
+=====================  ===========================  ==========================================
+Range (line-card)      Window                       Entry
+=====================  ===========================  ==========================================
+0x00000 - 0x000FF      global registers             below
+0x10000 - 0x11FFF      receive map, shadow (RW)     ``0x10000 + 4*(h*S + s)``
+0x12000 - 0x13FFF      receive map, active (RO)     ``0x10000 + 4*H*S + 4*(h*S + s)``
+0x14000 - 0x15FFF      transmit map, shadow (RW)    ``0x14000 + 4*(h*S + s)``
+0x16000 - 0x17FFF      transmit map, active (RO)    ``0x14000 + 4*H*S + 4*(h*S + s)``
+0x40000 - 0x47FFF      channel configuration (RW)   ``0x40000 + 32*c``, 8 words
+0x50000 - 0x53FFF      channel DMA status (RO)      ``0x50000 + 16*c``, 4 words
+=====================  ===========================  ==========================================
 
-Addresses beyond the configuration's H, S or C inside a window answer ERR. The
-active copy of a map starts ``4*H*S`` bytes after its shadow (0x2000 in
-line-card, 0x100 in minimal).
+The active copy of a map starts ``4*H*S`` bytes after its shadow: 0x2000 in
+line-card (the ranges above), 0x100 in minimal, where the windows are
+
+=====================  ===========================  ==========================================
+Range (minimal)        Window                       Entry
+=====================  ===========================  ==========================================
+0x10000 - 0x100FF      receive map, shadow (RW)     ``0x10000 + 4*(h*32 + s)``
+0x10100 - 0x101FF      receive map, active (RO)     ``0x10100 + 4*(h*32 + s)``
+0x14000 - 0x140FF      transmit map, shadow (RW)    ``0x14000 + 4*(h*32 + s)``
+0x14100 - 0x141FF      transmit map, active (RO)    ``0x14100 + 4*(h*32 + s)``
+0x40000 - 0x400FF      channel configuration (RW)   ``0x40000 + 32*c``, c < 8
+0x50000 - 0x5007F      channel DMA status (RO)      ``0x50000 + 16*c``, c < 8
+=====================  ===========================  ==========================================
+
+Addresses beyond the configuration's H, S or C inside a window answer ERR.
 
 Global registers
 ----------------
@@ -65,7 +77,11 @@ Offset   Name              Type  Fields
                                  when an OVERFLOW event carrying N is written
 0x044    ``IRQ_STATUS``    W1C   [0] ``EV`` coalesced events (a level, read-only:
                                  see below), [1] ``OVERFLOW``, [2] ``BUS_ERR``,
-                                 [3] ``LOA`` (sticky, write 1 to clear)
+                                 [3] ``LOA`` (sticky, write 1 to clear); ``BUS_ERR``
+                                 is set by an event-queue write that got ERR (a
+                                 data, descriptor, status or write-back ERR is
+                                 reported by its channel's BUS_ERR event and
+                                 ``*_DSTAT.BUS_ERR``)
 0x048    ``IRQ_ENABLE``    RW    same bits as ``IRQ_STATUS`` (reset 0)
 0x04C    ``COAL_COUNT``    RW    [15:0] events per interrupt (0 acts as 1)
 0x050    ``COAL_TIME``     RW    [15:0] microseconds from the first unacknowledged
