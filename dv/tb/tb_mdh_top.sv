@@ -101,6 +101,7 @@ module tb_mdh_top;
   longint unsigned ev_slots = 0;  // answered event writes since EQ_BASE/EQ_SIZE were set
   longint unsigned ev_type_cnt[16];
   longint unsigned swaps_per_hwy[NumHighways];  // MAP_SWAPPED, both directions
+  longint unsigned ev_entry_cnt[int unsigned];  // written entries by bits [30:0] (V lines)
   int unsigned errors = 0;
   int prog_line = 0;
   string prog_text = "";
@@ -472,6 +473,8 @@ module tb_mdh_top;
         if (!mon_err) begin
           ev_written++;
           ev_type_cnt[mon_dat[30:27]]++;
+          if (ev_entry_cnt.exists(mon_dat[30:0])) ev_entry_cnt[mon_dat[30:0]]++;
+          else ev_entry_cnt[mon_dat[30:0]] = 1;
           if (mon_dat[30:27] == EvMapSwapped && mon_dat[25:16] < NumHighways) begin
             swaps_per_hwy[mon_dat[25:16]]++;
           end
@@ -524,12 +527,57 @@ module tb_mdh_top;
 
   ////// Host program (stim/prog.txt) //////
 
+  function automatic longint unsigned entries_written(int unsigned key);
+    return ev_entry_cnt.exists(key) ? ev_entry_cnt[key] : 0;
+  endfunction
+
+  task automatic wait_event_entry(string toks[$], string tag);
+    bit                     ok       [6];
+    int unsigned            ev_type;
+    int unsigned            ev_dir;
+    int unsigned            ev_chan;
+    logic            [31:0] ev_info;
+    int unsigned            count;
+    real                    us;
+    int unsigned            key;
+    realtime                deadline;
+    longint unsigned        got;
+    ev_type = dec_value(toks[1], ok[0]);
+    ev_dir  = dec_value(toks[2], ok[1]);
+    ev_chan = dec_value(toks[3], ok[2]);
+    ev_info = hex_value(toks[4], ok[3]);
+    count   = dec_value(toks[5], ok[4]);
+    us      = real_value(toks[6], ok[5]);
+    if (!(ok[0] && ok[1] && ok[2] && ok[3] && ok[4] && ok[5]) || us < 0.0) begin
+      fail($sformatf("%s: bad event or time", tag));
+      return;
+    end
+    key = {ev_type[3:0], ev_dir[0], ev_chan[9:0], ev_info[15:0]};
+    deadline = $realtime + us * 1000.0;
+    while (entries_written(key) < longint'(count) && $realtime < deadline) @(posedge clk);
+    got = entries_written(key);
+    if (got < longint'(count)) begin
+      fail($sformatf(
+           "%s: %0d of %0d events %0d dir %0d chan %0d info %04x within %0.1f us",
+           tag,
+           got,
+           count,
+           ev_type,
+           ev_dir,
+           ev_chan,
+           ev_info[15:0],
+           us
+           ));
+    end
+  endtask
+
   task automatic run_prog();
     string              path;
     string              line;
     string              toks  [$];
     string              cmd;
     string              tag;
+    string              where;
     int                 fd;
     bit                 ok;
     bit                 ok2;
@@ -577,22 +625,24 @@ module tb_mdh_top;
             ev_slots = 0;
           end
         end
-      end else if (cmd == "R" && toks.size() == 4) begin
+      end else if ((cmd == "R" || cmd == "C") && toks.size() == 4) begin
+        // R reads a register; C compares a host memory word as the block has left it.
         adr  = hex_value(toks[1], ok);
         dat  = hex_value(toks[2], ok2);
         mask = hex_value(toks[3], ok3);
         if (!ok || !ok2 || !ok3) begin
           fail($sformatf("%s: bad number", tag));
         end else begin
-          u_host.read(adr[19:0], rdat, tag);
+          if (cmd == "R") begin
+            u_host.read(adr[19:0], rdat, tag);
+            where = $sformatf("read 0x%05x", adr[19:0]);
+          end else begin
+            rdat  = u_mem.peek(adr);
+            where = $sformatf("memory 0x%08x", adr);
+          end
           if ((rdat & mask) != (dat & mask)) begin
             fail($sformatf(
-                 "%s: read 0x%05x = 0x%08x, expected 0x%08x under mask 0x%08x",
-                 tag,
-                 adr[19:0],
-                 rdat,
-                 dat,
-                 mask
+                 "%s: %s = 0x%08x, expected 0x%08x under mask 0x%08x", tag, where, rdat, dat, mask
                  ));
           end
         end
@@ -613,6 +663,10 @@ module tb_mdh_top;
           #(us * 1000.0);
           /* verilator lint_on ZERODLY */
         end
+      end else if (cmd == "V" && toks.size() == 7) begin
+        // V <type> <dir> <chan> <info hex> <n> <us>: at least n such entries written, waiting
+        // at most us microseconds for them.
+        wait_event_entry(toks, tag);
       end else if (cmd == "Q" && toks.size() == 2) begin
         n = dec_value(toks[1], ok);
         if (!ok || n < 0) fail($sformatf("%s: bad count", tag));
