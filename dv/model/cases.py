@@ -192,6 +192,7 @@ def expand(name, config, raw=None):
     sc.prog = spec.get('prog', [])
     sc.bus_errors = spec.get('bus_errors', [])
     sc.underruns = spec.get('underruns', [])
+    sc.line_downs = [dict(x) for x in spec.get('line_downs', [])]
     sc.refills = spec.get('refills', [])
     sc.rx_substitute = spec.get('rx_substitute', [])
     sc.map_busy_probe = spec.get('map_busy_probe', False)

@@ -724,6 +724,8 @@ def tx_expect(sc):
         tl.start(tl.cap[sf if sf is not None else min(sc.lead, 4)])
         timelines[c] = tl
     events.extend(tx_underruns(sc, timelines))
+    import linedown     # it builds on this module, so it is loaded here
+    events.extend(linedown.apply(sc, timelines))
     for cmd in sc.cmds:
         if cmd.get('dir') != 'tx':
             continue
@@ -773,6 +775,7 @@ def tx_expect(sc):
                                frame_time(tl.cap, it['e'])))
         for pos in tl.dry:
             events.append((EV_RING_EMPTY, 1, c, 0, frame_time(tl.cap, pos)))
+    linedown.check_others(sc, timelines)
     return timelines, events
 
 
@@ -898,7 +901,12 @@ def synth_tx_stream(sc, tl, nbits):
         else:
             idle_to(s - 8 * mf)
             w.flags(mf)
-        if it['kind'] == 'abort':
+        if 'cut_bits' in it:
+            # line lost inside the frame: its bits up to the loss, then all ones
+            w.bits.extend(it['cut_bits'])
+            w.ones(16)
+            prev_end_closed = False
+        elif it['kind'] == 'abort':
             k = max(0, min(len(it['payload']), int((it['e'] - len(w)) / 8.2)))
             if 'prefix' in it:
                 k = it['prefix']

@@ -4,7 +4,7 @@
 import math
 
 from cases import CaseError
-from expect import OPS, DIRS, EV_LOA, clk_loss_loa, setup_events, hold_window
+from expect import OPS, DIRS, EV_CMD_DONE, EV_LOA, clk_loss_loa, setup_events, hold_window
 
 REG = {'ID': 0x000, 'VERSION': 0x004, 'CAPS': 0x008, 'CTRL': 0x00C, 'STATUS': 0x010,
        'CMD': 0x014, 'MAP_SWAP': 0x018, 'MAP_BUSY': 0x01C, 'HWY_STATUS': 0x020,
@@ -16,6 +16,8 @@ EVQ_REGS = ('EQ_PROD', 'EQ_CONS', 'EQ_LOST', 'IRQ_STATUS', 'IRQ_ENABLE', 'COAL_C
 ID_VALUE = 0x4D444843
 RX_MAP, TX_MAP = 0x10000, 0x14000             # shadow windows
 CHAN_CFG = 0x40000
+DMA_STAT = 0x50000                            # channel DMA status, 16 bytes per channel
+TX_TAIL = 8
 RX_CFG, RX_POOL, RX_RING, RX_RING_SZ, TX_CFG, TX_POOL, TX_RING, TX_RING_SZ = range(0, 32, 4)
 OWN = 1 << 31
 MEM_BASE = 0x00010000
@@ -282,6 +284,37 @@ def commands(sc, groups, rx_plan, tx_plan, tx_timelines, events):
         command(g, 'kick', 'rx', c, rf['frame'])
 
 
+def line_down_program(sc, groups, tx_plan, events):
+    """Steps of the line-down plans (linedown.py) on a highway's frame pulses:
+    transmit commands, waits, and checks of the state a stop leaves."""
+    for plan in sc.line_down_plans:
+        c = plan['chan']
+        p = tx_plan[c]
+        for step in plan['steps']:
+            g = groups.at(step['hwy'], step['frame'])
+            t = step['t']
+            for act in step['actions']:
+                if act[0] == 'cmd':
+                    g['lines'].append('W %05x %08x' % (REG['CMD'], cmd_word(act[1], 'tx', c)))
+                    events.append((EV_CMD_DONE, 1, c, OPS[act[1]], t))
+                    t += 0.01
+                elif act[0] == 'wait_us':
+                    g['lines'].append('T %d' % act[1])
+                elif act[0] == 'not_aligned':
+                    g['lines'].append('R %05x 00000000 %08x' % (REG['HWY_STATUS'], 1 << act[1]))
+                elif act[0] == 'done_within':
+                    g['lines'].append('V %d 1 %d %04x %d %d' % (EV_CMD_DONE, c, OPS[act[1]],
+                                                                 act[2], act[3]))
+                elif act[0] == 'tx_tail':
+                    g['lines'].append('R %05x %08x 00000fff' % (DMA_STAT + 16 * c + TX_TAIL,
+                                                                act[1]))
+                elif act[0] == 'owned':
+                    for i in range(len(p['bufs'][0])):
+                        g['lines'].append('C %08x %08x %08x' % (p['ring'] + 8 * i + 4, OWN, OWN))
+                else:
+                    raise CaseError('line-down step %s' % (act,))
+
+
 def build(sc, rx_rings, tx_timelines, events):
     """Program text, plusargs and layout; appends the command, swap and
     setup events the program causes to events."""
@@ -298,6 +331,7 @@ def build(sc, rx_rings, tx_timelines, events):
     groups = Groups()
     map_changes(sc, groups, events)
     commands(sc, groups, rx_plan, tx_plan, tx_timelines, events)
+    line_down_program(sc, groups, tx_plan, events)
     for item in sc.prog:
         g = groups.at(item.get('hwy', 0), item['frame'])
         g['lines'].extend(('EVQ', line) for line in item['lines'])

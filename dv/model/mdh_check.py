@@ -121,6 +121,32 @@ def compare_tx(c, exp, got, fails):
         fails.append('channel %d: expected %d transmit frames got %d' % (c, len(exp), len(got)))
 
 
+def compare_tx_cut(c, frames, cuts, not_before, fails):
+    """Frames cut by a line loss: the frame starts where the model placed it
+    (so the loss fell in the part the case names) and is aborted after the
+    octets that reached the line. Frames that must not start before a
+    channel bit: the line, or the stopped channel, was not back before it."""
+    for cut in cuts or []:
+        n = cut['n']
+        g = frames[n] if n < len(frames) else None
+        if g is None:
+            fails.append('channel %d frame %d: expected a frame cut in its %s by the line loss, '
+                         'got nothing' % (c, n, cut['at']))
+        elif g.first != cut['first']:
+            fails.append('channel %d frame %d starts at channel bit %d, the model placed it at '
+                         '%d: the line loss did not fall in its %s'
+                         % (c, n, g.first, cut['first'], cut['at']))
+        elif g.kind == 'close' or g.octets.hex() != cut['octets']:
+            fails.append('channel %d frame %d: expected an abort after %d octets (line lost in '
+                         'its %s), got %s of %d octets %s'
+                         % (c, n, len(cut['octets']) // 2, cut['at'], g.kind, len(g.octets),
+                            g.octets[-8:].hex()))
+    for n, bit in not_before or []:
+        if n < len(frames) and frames[n].first < bit:
+            fails.append('channel %d frame %d starts at channel bit %d, before bit %d (line or '
+                         'channel not yet back)' % (c, n, frames[n].first, bit))
+
+
 def compare_tx_wb(info, out, fails):
     """Transmit write-backs per channel: ring indices in order, byte 3 = 0."""
     got = {}
@@ -295,6 +321,11 @@ def check(case, rundir, write_decoded=True, parts=('rx', 'tx', 'events', 'figure
                                                      'nothing' if g is None else '%s of %d '
                                                      'octets %s' % (g.kind, len(g.octets),
                                                                     g.octets[:8].hex())))
+            cuts = info.get('tx_cut', {}).get(str(c))
+            not_before = info.get('tx_not_before', {}).get(str(c))
+            if cuts or not_before:
+                compare_tx_cut(c, list(hdlc.decode_fast(streams.get(c, []))), cuts, not_before,
+                               fails)
         if 'tx_wb' in info:
             compare_tx_wb(info, out, fails)
     if info['events'] != 'off' and 'events' in parts:

@@ -13,9 +13,10 @@ class Generated:
     pass
 
 
-def model(name, config):
-    """Run the model in memory; returns everything gen writes."""
-    sc = cases.expand(name, config)
+def model(name, config, raw=None):
+    """Run the model in memory; returns everything gen writes. raw: the case
+    as loaded, if not from its file."""
+    sc = cases.expand(name, config, raw)
     timelines, tx_events = expect.tx_expect(sc)
     if sc.loopback:
         for c, o in sc.chans.items():
@@ -106,12 +107,19 @@ def write(g, outdir):
             'rx_hwy': {str(c): h for c, h in sc.rx_hwy.items()},
             'events': sc.events_mode, 'events_ignore': [list(x) for x in sc.events_ignore],
             'targets': targets(g)}
-    if sc.underruns:
+    if sc.underruns or sc.line_downs:
         # transmit write-backs (out/status_wr.txt 't' lines): every frame sent or
         # aborted by underrun returns its descriptor, in ring order, OWN = 0 and
         # bits [30:24] = 0 (only byte 3 is written)
         info['tx_wb'] = {str(c): [it['index'] for it in tl.out if it['wb']]
                          for c, tl in sorted(g.timelines.items())}
+    if sc.line_downs:
+        # frames cut by a line loss (frame number on the line, first bit after
+        # its opening flag, octets before the abort) and frames that must not
+        # start before a channel bit (line or channel back)
+        info['tx_cut'] = {str(c): v for c, v in sorted(sc.tx_cut.items())}
+        info['tx_not_before'] = {str(c): v for c, v in sorted(sc.tx_not_before.items())}
+    if sc.underruns:
         # an underrun's abort follows the octets that were in the pool: 4 * word
         info['tx_abort_prefix'] = {
             str(c): {str(n): bytes(it['payload'][:it['prefix']]).hex()
@@ -122,12 +130,13 @@ def write(g, outdir):
 
 
 def targets(g):
-    """The case's targets; with held reads also the UNDERRUN count the model
-    expects and the holds that must have fired."""
+    """The case's targets; with held reads or line-downs also the UNDERRUN
+    count the model expects, with held reads the holds that must have fired."""
     t = dict(g.sc.targets)
-    if g.sc.underruns:
+    if g.sc.underruns or g.sc.line_downs:
         n = sum(1 for ev in g.events if ev[0] == expect.EV_UNDERRUN)
         t.setdefault('underrun', '==%d' % n)
+    if g.sc.underruns:
         t.setdefault('holds_fired', '==%d' % len(g.sc.underruns))
     return t
 

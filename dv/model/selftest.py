@@ -463,6 +463,117 @@ def tx_underrun_expectation():
 
 
 @test
+def tx_line_down_expectation():
+    # R5: the loss falls inside the named part of frame k (a bit of it on the
+    # line, a bit lost), frame k aborted after those bits, one UNDERRUN with
+    # INFO = k, every frame written back, the fault on the right frames
+    for name, part in (('tx_down_loa_fcs', 'fcs'), ('tx_down_loa_flag', 'flag'),
+                       ('tx_down_clk_fcs', 'fcs'), ('tx_down_clk_flag', 'flag')):
+        for config in ('minimal', 'linecard'):
+            g = mdh_model.model(name, config)
+            ld = g.sc.line_downs[0]
+            c, k = ld['chan'], ld['frame']
+            f_down, f_up = ld['down']
+            tl = g.timelines[c]
+            assert [it['kind'] for it in tl.out] == \
+                ['frame'] * k + ['abort'] + ['frame'] * (len(tl.ring) - k - 1)
+            assert all(it['wb'] for it in tl.out)
+            p = bytes(tl.ring[k])
+            data = len(hdlc.stuff_bytes(p)[0])
+            body = len(hdlc.stuff_bytes(p + hdlc.fcs_octets(p, tl.tx['fcs']))[0])
+            lo, hi = (data, body) if part == 'fcs' else (body, body + 8)
+            assert lo < len(tl.out[k]['cut_bits']) < hi, (name, config)
+            assert tl.out[k]['s'] + len(tl.out[k]['cut_bits']) == tl.cap[f_down]
+            assert tl.out[k + 1]['s'] > tl.cap[f_up], (name, config)
+            und = [ev[:4] for ev in g.events if ev[0] == expect.EV_UNDERRUN]
+            assert und == [(expect.EV_UNDERRUN, 1, c, k)], und
+            h = g.sc.tx_hwy[c]
+            if ld['kind'] == 'loa':
+                assert ['+fp_fault%d=%d:missing' % (h, f) for f in range(f_down - 3, f_down)] \
+                    == [x for x in g.plus if x.startswith('+fp_fault')]
+            else:
+                assert '+clk_stop%d=%d:%d' % (h, f_down, ld['us']) in g.plus
+            assert mdh_model.targets(g)['underrun'] == '==1'
+    # R6: started, stopped and checked while the line is down, restarted after
+    for name in ('tx_down_loa_stop', 'tx_down_clk_stop'):
+        for config in ('minimal', 'linecard'):
+            g = mdh_model.model(name, config)
+            ld = g.sc.line_downs[0]
+            tl = g.timelines[ld['chan']]
+            assert [it['index'] for it in tl.out] == list(range(len(tl.ring)))
+            assert all(it['kind'] == 'frame' for it in tl.out) and len(tl.dry) == 1
+            v = [x for x in g.prog if x.startswith('V ')]
+            assert v == ['V 6 1 %d 0002 1 200' % ld['chan']], v
+            assert sum(1 for x in g.prog if x.startswith('C ')) == len(tl.ring)
+            assert not any(ev[0] == expect.EV_UNDERRUN for ev in g.events)
+    # placements the model cannot make certain are refused
+    for name, change in (('tx_down_loa_fcs', {'pulses': 2}), ('tx_down_clk_fcs', {'us': 60}),
+                         ('tx_down_loa_stop', {'pulses': 4}), ('tx_down_loa_fcs', {'at': 'x'}),
+                         ('tx_down_loa_fcs', {'frame': 9})):
+        bad = cases.load_raw(name)
+        bad['line_downs'][0].update(change)
+        try:
+            mdh_model.model(name, 'minimal', bad)
+        except cases.CaseError:
+            continue
+        raise AssertionError('line-down %s %s not refused' % (name, change))
+
+
+@test
+def tx_line_down_check_catches():
+    """The checker fails a cut frame that goes out whole, one that starts a
+    request late, a lost UNDERRUN, and a frame sent before the restart."""
+    tmp = tempfile.mkdtemp(prefix='mdh_selftest_')
+    try:
+        for name in ('tx_down_loa_flag', 'tx_down_loa_stop'):
+            g = mdh_model.generate(name, 'minimal', tmp)
+            lines, streams = emulate(g, tmp)
+            assert mdh_check.check(name, tmp, write_decoded=False)[0], name
+            c = g.sc.line_downs[0]['chan']
+            tl = g.timelines[c]
+            keep = list(tl.out)
+            if name == 'tx_down_loa_flag':
+                k = g.sc.line_downs[0]['frame']
+                whole = dict(tl.out[k], kind='frame')
+                del whole['cut_bits']
+                variants = [keep[:k] + [whole] + keep[k + 1:]]
+            else:
+                early = dict(tl.out[0], s=tl.out[0]['s'] - 16 * 8, e=tl.out[0]['e'] - 16 * 8)
+                variants = [[early] + keep[1:]]
+            for out in variants:
+                tl.out = out
+                bad, _ = expect.synth_tx_lines(g.sc, g.timelines, g.sc.nframes + 16)
+                h = g.sc.tx_hwy[c]
+                write_hex(os.path.join(tmp, 'out', 'txline_hwy%d.hex' % h), bad[h])
+                ok, text = mdh_check.check(name, tmp, write_decoded=False, parts=('tx',))
+                assert not ok, (name, out)
+            tl.out = keep
+            if name == 'tx_down_loa_flag':
+                # the frame one request (8 bits) later, the loss at the same bit
+                s_k, cut = keep[k]['s'], len(keep[k]['cut_bits'])
+                bits = list(streams[c])
+                late = bits[:s_k] + list(hdlc.FLAG) + bits[s_k:s_k + cut - 8] + [1] * 8 + \
+                    bits[s_k + cut:]
+                st = dict(streams)
+                st[c] = late
+                bad = map_lines(g.sc.tx_map, st, len(lines[h]) // g.sc.S, hwys=[h])
+                write_hex(os.path.join(tmp, 'out', 'txline_hwy%d.hex' % h), bad[h])
+                ok, text = mdh_check.check(name, tmp, write_decoded=False, parts=('tx',))
+                assert not ok and 'placed it' in text[0], text
+            write_hex(os.path.join(tmp, 'out', 'txline_hwy%d.hex' % h), lines[h])
+            if name == 'tx_down_loa_flag':
+                path = os.path.join(tmp, 'out', 'events.txt')
+                rows = open(path).read().splitlines(True)
+                with open(path, 'w') as fh:
+                    fh.write(''.join(r for r in rows if not r.startswith('3 1 %d ' % c)))
+                ok, text = mdh_check.check(name, tmp, write_decoded=False, parts=('events',))
+                assert not ok and 'UNDERRUN' in text[0], text
+            shutil.rmtree(tmp, ignore_errors=True)
+    finally:
+        shutil.rmtree(tmp, ignore_errors=True)
+
+
+@test
 def tx_decoder_flags_and_errors():
     w = hdlc.LineWriter()
     w.ones(20)
@@ -571,7 +682,7 @@ def check_program(g):
             continue
         p = line.split()
         op = p[0]
-        assert op in ('W', 'WE', 'R', 'M', 'F', 'T', 'Q', 'E'), line
+        assert op in ('W', 'WE', 'R', 'M', 'F', 'T', 'Q', 'E', 'C', 'V'), line
         if op == 'M':
             a, v = int(p[1], 16), int(p[2], 16)
             assert a % 4 == 0 and a < hostprog.MEM_LIMIT, line
