@@ -119,11 +119,11 @@ R2     A parked transmit channel drops the engine's       H    documented: a sen
 R3     Lap bit (a) has no room in the field and RAM       H    widths documented (context 89 bits, mirrors 14     ``superchan``,
        widths: a full region reads as empty                    and 13, DMA ``rp`` with lap)                       ``ring_empty``
 R4     After the line returns, a frame starts without     H    any request without ``line_ok`` sets ``flags``     ``tx_one`` (start before
-       an opening flag (flags counted before the loss)         to 0                                               alignment); no LOA case
-R5     Line lost in FCS or closing flag: frame counted    M    FCS and closing flag off the line end as an        not covered yet
-       as sent, no UNDERRUN                                    underrun (abort, UNDERRUN)
-R6     Transmit stop never completes while the line is    M    stop completes at once while the line is down;     not covered yet
-       down (no frame starts, pool never empties)              frames in the pool go out after the next start
+       an opening flag (flags counted before the loss)         to 0                                               alignment), ``tx_down_*``
+R5     Line lost in FCS or closing flag: frame counted    M    FCS and closing flag off the line end as an        ``tx_down_*_fcs``,
+       as sent, no UNDERRUN                                    underrun (abort, UNDERRUN)                         ``tx_down_*_flag``
+R6     Transmit stop never completes while the line is    M    stop completes at once while the line is down;     ``tx_down_loa_stop``,
+       down (no frame starts, pool never empties)              frames in the pool go out after the next start     ``tx_down_clk_stop``
 R7     Watchdog arming missing: unclocked highways        M    documented (armed by the first word); LOA(1) is    ``fp_faults``, every
        post CLK_LOSS and LOA after reset; LOA(1) twice         posted only when ALIGNED falls                     case (late framers)
 R8     Reset in mid-frame lets a flag close the cut       M    a reset in DATA or FCS appends the abort 0xFE      ``cmd`` (transmit reset

@@ -71,6 +71,7 @@ File               Content
 ``mdh_model.py``   ``gen``: writes ``stim/`` and ``expect/``
 ``mdh_check.py``   ``check``: decodes ``out/txline_hwy<h>.hex``, compares
 ``selftest.py``    self-tests, including every case file through an ideal device
+``linedown.py``    transmit line-down cases: fault placement, expected outcome
 =================  ==============================================================
 
 ``dv/run.py`` runs them: ``selftest``; ``list --config <cfg>``; ``gen <case>
@@ -128,6 +129,28 @@ Conventions of the model where the plan leaves a choice:
   also checks every transmit write-back (``status_wr.txt`` ``t`` lines: ring
   indices in order, byte 3 = 0), the aborted frame's octets, and the figures
   ``underrun`` and ``holds_fired`` equal to the model's counts.
+- Transmit line-downs (case key ``line_downs``, one per highway). With ``at``
+  = ``data``, ``fcs`` or ``flag`` the loss (``loa``: ``pulses`` >= 3 missing
+  pulses; ``clk_stop``: ``us``) falls inside that part of ring frame
+  ``frame`` of a channel on one full timeslot, MIN_FLAGS 1, flag idle, with
+  ``start_frame``. Its request in that frame takes the header with a flag,
+  the first frame starts at the next request, the rest follow back to back,
+  so every bit's place is known; the loss comes at the first frame pulse
+  whose channel bits begin inside the part (else ``CaseError``). Expected:
+  that frame aborted after its bits so far, one UNDERRUN (its sent number),
+  its write-back, later frames after the line is back; LOA(1), and LOA(0) at
+  n + max(5, m+1) for pulses missing at n .. n+m-1; or CLK_LOSS(1),
+  CLK_LOSS(0) and LOA(0) two frames after the clock returns. With ``at`` =
+  ``stop`` (R6) the line goes down at frame ``frame``; the channel (a full
+  ring of 2^k frames that fits its pool, so the DMA holds every frame and
+  neither parks nor stops inside one) is started while it is down; 150 us
+  later the program checks ``ALIGNED`` = 0, stops it, waits at most 200 us
+  for CMD_DONE (``V``), reads ``TX_TAIL`` = 0 and every ``OWN`` = 1 (``C``);
+  a start two frames after the line is back sends every frame. Steps are
+  timed on another highway while a clock is stopped. The check requires the
+  cut frame to start at the model's bit and abort after its octets
+  (``tx_cut``), later frames not to start before the line or the restart
+  (``tx_not_before``), and the write-backs in ring order.
 - The check fails on a non-zero ``tb_errors`` in ``figures.txt``. It computes
   ``lat_max_us`` and ``lat_frames`` itself from ``check.json``'s ``rx_close``
   (frame and line bit of each closing flag, in status-write order),
@@ -176,6 +199,8 @@ receive frame         ``len``, ``payload``, ``flags`` before it, ``share_zero``,
 ``bus_errors``        [{dir, chan, kind data/desc, frame}]
 ``underruns``         [{chan, frame, word, us}]: the first read of that word of
                       that transmit frame's buffer answered ``us`` late
+``line_downs``        [{chan, kind loa/clk_stop, at data/fcs/flag/stop, frame,
+                      pulses or us}]: transmit line loss placed by the model
 ``rx_substitute``     [{hwy, frames [nominal, other], count}]: frames the engine
                       sees as 0xFF while not aligned
 ``prog``              [{frame, hwy, lines}]: more program lines; ``?`` and
@@ -297,6 +322,10 @@ directory ``build/<config>/<case>/``.
    - ``F <h> <n>``: wait until highway h has sent frame pulse number n;
    - ``T <us>``: wait the given microseconds;
    - ``Q <n>``: wait until n events have been written to the event queue;
+   - ``V <type> <dir> <chan> <info> <n> <us>``: wait at most ``us``
+     microseconds until n events with these fields (decimal, info hex) have
+     been written since the start, else an error;
+   - ``C <addr> <data> <mask>``: compare a host memory word under a mask;
    - ``E``: end of program (the harness then drains for ``drain_us`` and
      dumps).
 
@@ -511,6 +540,15 @@ Test                        What it shows                                       
 ``tx_underrun``             a host read in one superchannel frame held 400 us: that frame   transmit underrun
                             aborted, one UNDERRUN (its sent number), written back; every
                             other frame of every channel and direction exact
+``tx_down_loa_fcs``         alignment lost (three missing pulses) inside one frame's FCS:   line down (R5)
+                            that frame aborted, one UNDERRUN, written back; the rest exact
+``tx_down_clk_fcs``         the same with the bit clock stopped for 300 us, FCS-32          line down (R5)
+``tx_down_loa_flag``        as ``tx_down_loa_fcs``, inside the closing flag                 line down (R5)
+``tx_down_clk_flag``        as ``tx_down_clk_fcs``, inside the closing flag, FCS-16         line down (R5)
+``tx_down_loa_stop``        transmit stop while alignment is lost: CMD_DONE within 200 us,  line down (R6)
+                            nothing written back; after a start once the line is back
+                            every frame exact
+``tx_down_clk_stop``        the same with the bit clock stopped for 1.5 ms                  line down (R6)
 ``map_swap``                100 map changes on random highways while traffic runs;          hitless swap
                             unchanged channels lose nothing
 ``fp_faults``               missing, early, late pulses: LOA after three bad frames,        frame-pulse check
