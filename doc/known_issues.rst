@@ -20,11 +20,8 @@ Item                                   Reason / state
 Frame at a loss of alignment           ``line_ok`` is sampled one slot ahead, so a closing flag
                                        sent in the slot where alignment is lost is discarded and
                                        the frame counts as sent (R10); LOA is reported
-Line-down transmit cases               the ``tx_down_*`` tests (R5, R6): a closing flag cut by
-                                       the loss posts no UNDERRUN and counts as sent
-                                       (``tx_down_*_flag``); with the clock stopped a transmit
-                                       stop completes only when the clock returns
-                                       (``tx_down_clk_stop``)
+Transmit stop, clock stopped           with the bit clock stopped a transmit stop completes only
+                                       when the clock returns (``tx_down_clk_stop``)
 Stop then start on a running channel   a start only acts from STOPPED, so a start while a stop
                                        is still pending leaves the channel to stop (documents
                                        silent); tests avoid the sequence

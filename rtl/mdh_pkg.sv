@@ -407,6 +407,7 @@ package mdh_pkg;
     logic [7:0]             sent;       // frames sent (or aborted), mirrored for the DMA
     logic                   stop_req;
     logic                   abort_req;
+    logic                   flag_tail;  // the accumulator holds the rest of a closing flag
   } tx_ctx_t;
 
   ////// Configuration words (registers.rst) decoded for the engines //////

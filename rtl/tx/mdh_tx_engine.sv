@@ -380,7 +380,8 @@ module mdh_tx_engine
       rp: '0,
       sent: '0,
       stop_req: 1'b0,
-      abort_req: 1'b0
+      abort_req: 1'b0,
+      flag_tail: 1'b0
   };
   logic s9_live;
   tx_rp_mirror_t rp_entry;

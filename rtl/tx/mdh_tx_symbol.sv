@@ -122,6 +122,16 @@ module mdh_tx_symbol
     end else begin
       // Flags that never reach the line do not count.
       if (!line_ok_i) c.flags = '0;
+      // A closing flag counts once its last bit has gone out; if the line goes down
+      // first, the frame was cut after it was counted as sent: report the underrun.
+      if (c.flag_tail) begin
+        if (!line_ok_i) begin
+          underrun_o  = 1'b1;
+          c.flag_tail = 1'b0;
+        end else if (5'(need_i) >= c.acc_n) begin
+          c.flag_tail = 1'b0;
+        end
+      end
       // The next frame's header is taken while flags or FCS octets go out.
       if (!c.hdr_ok && lane == 2'd0 && pre_i.avail != '0 && tag_i
           && (c.state == TxIdle || c.state == TxFcs || c.state == TxClose)) begin
@@ -199,12 +209,13 @@ module mdh_tx_symbol
                 c.fcs_n = c.fcs_n - 3'd1;
                 if (c.fcs_n == '0) c.state = TxClose;
               end else begin
-                sym_o   = 10'(Flag);
-                sym_n_o = 4'd8;
-                c.ones  = '0;
-                c.flags = 4'd1;
-                sent_o  = 1'b1;
-                c.state = TxIdle;
+                sym_o       = 10'(Flag);
+                sym_n_o     = 4'd8;
+                c.ones      = '0;
+                c.flags     = 4'd1;
+                sent_o      = 1'b1;
+                c.state     = TxIdle;
+                c.flag_tail = (c.acc_n + 5'd8) > 5'(need_i);
               end
             end
             TxSkip: begin
