@@ -534,6 +534,7 @@ module tb_mdh_top;
     bit                 ok;
     bit                 ok2;
     bit                 ok3;
+    bit                 ok4;
     bit                 ended;
     logic        [31:0] adr;
     logic        [31:0] dat;
@@ -591,6 +592,36 @@ module tb_mdh_top;
                  tag,
                  adr[19:0],
                  rdat,
+                 dat,
+                 mask
+                 ));
+          end
+        end
+      end else if (cmd == "P" && toks.size() == 5) begin
+        // Poll: read every microsecond until the value matches under mask, at most us.
+        adr  = hex_value(toks[1], ok);
+        dat  = hex_value(toks[2], ok2);
+        mask = hex_value(toks[3], ok3);
+        us   = real_value(toks[4], ok4);
+        if (!ok || !ok2 || !ok3 || !ok4 || us < 0.0) begin
+          fail($sformatf("%s: bad number", tag));
+        end else begin
+          realtime poll_end;
+          poll_end = $realtime + us * 1000.0;
+          u_host.read(adr[19:0], rdat, tag);
+          while ((rdat & mask) != (dat & mask) && $realtime < poll_end) begin
+            /* verilator lint_off ZERODLY */
+            #(1000.0);
+            /* verilator lint_on ZERODLY */
+            u_host.read(adr[19:0], rdat, tag);
+          end
+          if ((rdat & mask) != (dat & mask)) begin
+            fail($sformatf(
+                 "%s: 0x%05x still 0x%08x after %0.0f us, waiting for 0x%08x under mask 0x%08x",
+                 tag,
+                 adr[19:0],
+                 rdat,
+                 us,
                  dat,
                  mask
                  ));
