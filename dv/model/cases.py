@@ -10,7 +10,7 @@ from tdm import CONFIGS, MapTimeline
 CASE_DIR = os.path.join(os.path.dirname(os.path.abspath(__file__)), '..', 'tests', 'cases')
 
 RX_DEFAULT = {'fcs': 16, 'max_len': 0, 'frame_ev': True, 'units': None, 'thresh': 0,
-              'buf': None, 'idle': 'flags', 'unused': 'ones', 'desc_limit': None}
+              'buf': None, 'idle': 'flags', 'unused': 'ones', 'desc_limit': None, 'spare': 0}
 TX_DEFAULT = {'fcs': 16, 'frame_ev': True, 'idle': 'flags', 'min_flags': 1,
               'units': None, 'thresh': 0, 'start_frame': None}
 
@@ -197,6 +197,8 @@ def expand(name, config, raw=None):
     sc.map_busy_probe = spec.get('map_busy_probe', False)
     sc.events_extra = spec.get('events_extra', [])
     sc.eq_size_force = spec.get('eq_size')
+    sc.optional_events = bool(spec.get('optional_events', False))
+    sc.cmd_order = bool(spec.get('cmd_order', False))
 
     defaults = spec.get('defaults', {})
     rx_def = merge(RX_DEFAULT, defaults.get('rx', {}))

@@ -2,6 +2,7 @@
 # transmitter), receive rings by decoding the line bit by bit, transmit frame
 # sequences, and the expected event multiset.
 import bisect
+import copy
 
 import hdlc
 from cases import CaseError, tx_bits
@@ -130,6 +131,166 @@ def rx_line(sc):
 
 # --- commands -----------------------------------------------------------------------
 
+def after_prev(sc, cmd):
+    """Frame of a command placed n frames after the previous command of its
+    channel and direction in the case's list (0: back to back, the same
+    program group)."""
+    d = cmd.get('dir', 'rx')
+    prev = None
+    for x in sc.cmds:
+        if x is cmd:
+            break
+        if x['chan'] == cmd['chan'] and x.get('dir', 'rx') == d:
+            prev = x
+    if prev is None or 'frame' not in prev:
+        raise CaseError('%s %s on channel %d: after_prev without an earlier command'
+                        % (d, cmd['op'], cmd['chan']))
+    return prev['frame'] + cmd['after_prev']
+
+
+def cmd_results(seq):
+    """RESULT of each command of one channel and direction, in write order
+    (plan D2): 1 when a later reset finds it pending, 0 when it was done;
+    both when the reset is written right behind it (the same program group)
+    and it may just have completed. seq: dicts with op, f (frame of the
+    program group) and done (frame of its completion, None: never before the
+    reset). A reset that lands near an earlier command's completion raises."""
+    out = []
+    for j, x in enumerate(seq):
+        r = next((y for y in seq[j + 1:] if y['op'] == 'reset'), None)
+        done = x['done']
+        if r is None:
+            if done is None:
+                raise CaseError('a command that never completes')
+            out.append(0)
+            continue
+        pending = done is None or done > r['f'] + 1.0
+        if x['f'] == r['f']:
+            out.append(1 if pending else (0, 1))
+        elif pending:
+            out.append(1)
+        elif done <= r['f'] - 0.25:
+            out.append(0)
+        else:
+            raise CaseError('a reset at frame %d lands near the completion of an earlier %s'
+                            % (r['f'], x['op']))
+    return out
+
+
+class RxCommands:
+    """One receive channel's stream decoded with its commands as the command
+    executor runs them (plan D1): a command starts when every earlier one of
+    the channel has posted CMD_DONE, except abort and reset, which start at
+    once. A stop is pending from its token to the frame end it waits for;
+    the commands behind it apply `delay` bits after that. An abort completes
+    a pending stop; a reset ends it and those behind it. With record, each
+    command gets rx_done (stream index of its completion, None if a reset
+    ended it)."""
+
+    def __init__(self, bits, pooled, delay, record, margin):
+        self.bits = bits
+        self.rxr = hdlc.Receiver(hdlc.HUNT, record_pos=pooled)
+        self.frames = []
+        self.epoch = 0
+        self.at = 0
+        self.delay = delay
+        self.record = record
+        self.margin = margin
+        self.stop_cmd = None
+        self.waiting = []
+        self.apply_at = None
+        self.last_abort = None    # (index, frame it closed) of the latest abort
+        self.unsure = []          # ends of frames an abort closed right before a reset
+
+    def _done(self, cmd, pos):
+        if self.record:
+            cmd['rx_done'] = pos
+
+    def _collect(self):
+        self.frames.extend((self.epoch, fr) for fr in self.rxr.frames)
+        self.rxr.frames = []
+
+    def _apply(self, op, cmd, idx):
+        r = self.rxr
+        pends = op == 'stop' and r.state == hdlc.OPEN
+        r.command(op, idx)
+        self._collect()
+        if op == 'reset':
+            self.epoch += 1
+        if pends:
+            r.stopped_at = None
+            self.stop_cmd = cmd
+            self._done(cmd, None)
+        else:
+            self._done(cmd, idx)
+
+    def _stop_done(self, pos):
+        self._done(self.stop_cmd, pos)
+        self.stop_cmd = None
+        if self.waiting:
+            self.apply_at = pos + self.delay
+
+    def run_to(self, idx):
+        r = self.rxr
+        while True:
+            r.run(self.bits, self.at, idx)
+            self._collect()
+            if self.stop_cmd is not None and r.state == hdlc.STOPPED and \
+                    r.stopped_at is not None:
+                self._stop_done(r.stopped_at)
+            if self.apply_at is None or self.apply_at > idx:
+                self.at = idx
+                return
+            # stopped since the stop's end: the bits up to apply_at are ignored
+            self.at = self.apply_at
+            self.apply_at = None
+            waiting, self.waiting = self.waiting, []
+            for k, (op, cmd) in enumerate(waiting):
+                if self.stop_cmd is not None:
+                    self.waiting = waiting[k:]
+                    break
+                self._apply(op, cmd, self.at)
+
+    def command(self, op, cmd, idx, cuts=None):
+        self.run_to(idx)
+        r = self.rxr
+        busy = self.stop_cmd is not None or bool(self.waiting)
+        if busy and op not in ('abort', 'reset'):
+            self.waiting.append((op, cmd))
+            return
+        if op == 'reset':
+            if cuts is not None and r.state == hdlc.OPEN and r.first >= 0:
+                cuts.append({'epoch': self.epoch, 'first': r.first,
+                             'octets': len(r.octets), 'at': idx})
+            if busy and self.record:
+                # a stop that would end within the margin may beat the reset
+                probe = copy.deepcopy(r)
+                probe.run(self.bits, idx, min(len(self.bits), idx + self.margin))
+                end = probe.stopped_at if probe.state == hdlc.STOPPED else None
+                if self.stop_cmd is not None:
+                    self._done(self.stop_cmd, end)
+                for _, x in self.waiting:
+                    self._done(x, None if end is None else end + self.delay)
+            self.stop_cmd = None
+            self.waiting = []
+            self.apply_at = None
+        if op == 'reset' and self.last_abort is not None and self.last_abort[0] == idx:
+            # written right behind the abort: its frame's status may be dropped
+            self.unsure.append(self.last_abort[1].end)
+        n = len(self.frames)
+        self._apply(op, cmd, idx)
+        if op == 'abort':
+            self.last_abort = (idx, self.frames[-1][1]) if len(self.frames) > n else None
+            if self.stop_cmd is not None:
+                self._stop_done(idx)
+
+    def finish(self):
+        self.run_to(len(self.bits))
+        if self.record and (self.stop_cmd is not None or self.waiting):
+            raise CaseError('receive commands still pending at the end of the stimulus')
+        return self.frames
+
+
 def resolve_rx_cmds(sc, intents):
     """Per channel: sorted (line frame, op, cmd) for receive commands."""
     out = {}
@@ -143,11 +304,17 @@ def resolve_rx_cmds(sc, intents):
             f = cmd['at_frame']
         elif 'during' in cmd:
             it = its[cmd['during']]
-            f = frame_at(cap, (it['start'] + it['end']) // 2)
+            f = frame_at(cap, it['start'] + int(cmd.get('at', 0.5) * (it['end'] - it['start'])))
             m = margin_bits(cap, f)
             if it['start'] + m > cap[f] or cap[f + 1] + m > it['end']:
                 raise CaseError('rx %s on channel %d: frame %d too short for the margin'
                                 % (cmd['op'], c, cmd['during']))
+        elif 'after_prev' in cmd:
+            f = after_prev(sc, cmd)
+            m = margin_bits(cap, f)
+            if any(cap[f] - m < x < cap[f + 1] + m for it in its for x in (it['start'], it['end'])):
+                raise CaseError('rx %s on channel %d at frame %d: near a frame boundary'
+                                % (cmd['op'], c, f))
         elif 'gap_after' in cmd:
             k = cmd['gap_after']
             a = its[k]['end']
@@ -181,11 +348,14 @@ def resolve_rx_cmds(sc, intents):
     return out
 
 
-def decode_rx(sc, lines, rx_cmds, shift=0.0, subst_alt=False, cuts=None):
+def decode_rx(sc, lines, rx_cmds, shift=0.0, subst_alt=False, cuts=None, unsure=None):
     """Decode the receive line as the engine sees it: frames per channel,
     each tagged with its epoch (resets start a new ring). cuts, if given,
     receives per channel the frames a reset cut in flight (dropped without
-    status): epoch, first committed bit, octets completed, reset index."""
+    status): epoch, first committed bit, octets completed, reset index.
+    unsure, if given, receives per channel the ends of frames that an abort
+    closed right before a reset (plan D3: its status may or may not be
+    written)."""
     seen = {h: bytearray(buf) for h, buf in lines.items()}
     for sub in sc.rx_substitute:
         first = sub['frames'][1] if subst_alt and len(sub['frames']) > 1 else sub['frames'][0]
@@ -203,27 +373,24 @@ def decode_rx(sc, lines, rx_cmds, shift=0.0, subst_alt=False, cuts=None):
         if not rx_cmds.get(c) and not pooled:
             result[c] = [(0, fr) for fr in hdlc.decode_fast(bits)]
             continue
-        rxr = hdlc.Receiver(hdlc.HUNT, record_pos=pooled)
-        frames = []
-        epoch = 0
+        # commands behind a pending stop: at the earliest right after its end,
+        # in the timing variant one line frame later
+        per = max(cap[i + 1] - cap[i] for i in range(sc.nframes))
+        record = shift == 0.0 and not subst_alt
+        run = RxCommands(bits, pooled, per if shift else 1, record, per)
         at = 0
-        for f, op, _ in rx_cmds.get(c, []):
+        for f, op, cmd in rx_cmds.get(c, []):
             idx = cap[f] + int(shift * (cap[min(f + 1, sc.nframes)] - cap[f]))
             idx = max(at, min(idx, len(bits)))
-            rxr.run(bits, at, idx)
-            if op == 'reset' and cuts is not None and rxr.state == hdlc.OPEN \
-                    and rxr.first >= 0:
-                cuts.setdefault(c, []).append({'epoch': epoch, 'first': rxr.first,
-                                               'octets': len(rxr.octets), 'at': idx})
-            rxr.command(op, idx)
-            frames.extend((epoch, fr) for fr in rxr.frames)
-            rxr.frames = []
-            if op == 'reset':
-                epoch += 1
+            run.command(op, cmd, idx, None if cuts is None else cuts.setdefault(c, []))
             at = idx
-        rxr.run(bits, at, len(bits))
-        frames.extend((epoch, fr) for fr in rxr.frames)
-        result[c] = frames
+        result[c] = run.finish()
+        if unsure is not None and run.unsure:
+            unsure[c] = list(run.unsure)
+        if record:
+            for f, op, cmd in rx_cmds.get(c, []):
+                pos = cmd.get('rx_done')
+                cmd['done_f'] = None if pos is None else frame_time(cap, pos)
     return result, streams
 
 
@@ -372,7 +539,9 @@ def rx_epoch_parks(sc, c, epochs, n_epochs, err, cuts=()):
     (a reset starts one, and clears the DMA state), the ring runs dry after
     its last frame; a kick that finds it dry parks again. An epoch with no
     frame of its own parks when a frame the reset cuts reaches THRESH
-    words (cut_frame_park)."""
+    words (cut_frame_park). A ring with spare descriptors never runs dry."""
+    if sc.chans[c]['rx']['spare']:
+        return []
     cap = sc.rx_cap[c]
     cmds = sorted(sc_rx_cmds(sc, c), key=lambda x: x[0])
     parks = []
@@ -388,13 +557,13 @@ def rx_epoch_parks(sc, c, epochs, n_epochs, err, cuts=()):
                     dry_at = cut_frame_park(sc, c, cut)
         kicks = []
         epoch = 0
-        for f, op, _ in cmds:
+        for f, op, cmd in cmds:
             if op == 'reset':
                 epoch += 1
                 continue
             if epoch != e or op not in ('kick', 'start'):
                 continue
-            pos = cap[f]
+            pos = cap[f] if cmd.get('rx_done') is None else cmd['rx_done']
             dry = bool(ends) and pos > ends[-1]
             if ends and abs(pos - ends[-1]) < margin_bits(cap, frame_at(cap, pos)):
                 raise CaseError('rx %s on channel %d too close to the end of its ring' % (op, c))
@@ -415,8 +584,10 @@ def rx_epoch_parks(sc, c, epochs, n_epochs, err, cuts=()):
     return parks
 
 
-def rx_expect(sc, decoded, alt=None, cuts=None):
-    """Expected rings (per channel, per epoch) and receive events."""
+def rx_expect(sc, decoded, alt=None, cuts=None, unsure=None):
+    """Expected rings (per channel, per epoch) and receive events. A frame in
+    unsure (decode_rx) has its FRAME_DONE, and the ring-empty park at its
+    end, as optional events."""
     rings = {}
     events = []
     for c, tagged in sorted(decoded.items()):
@@ -481,8 +652,13 @@ def rx_expect(sc, decoded, alt=None, cuts=None):
             raise CaseError('refill on channel %d without desc_limit' % c)
         if parks is None:
             parks = rx_epoch_parks(sc, c, epochs, n_epochs, err, (cuts or {}).get(c, ()))
+        unsure_c = (unsure or {}).get(c, [])
+        if unsure_c and not sc.optional_events:
+            raise CaseError('rx channel %d: abort and reset back to back in a frame need '
+                            'optional_events' % c)
         for pos in parks:
-            events.append((EV_RING_EMPTY, 0, c, 0, frame_time(cap, pos) + 0.01))
+            events.append((EV_RING_EMPTY, 0, c, (0, None) if pos in unsure_c else 0,
+                           frame_time(cap, pos) + 0.01))
         # buffer size and truncation
         lens = [hdlc.frame_fields(fr, rx['fcs'], rx['max_len'])['stored'] for _, fr in tagged]
         buf = rx['buf'] if rx['buf'] is not None else max([4] + [(n + 3) & ~3 for n in lens])
@@ -506,8 +682,9 @@ def rx_expect(sc, decoded, alt=None, cuts=None):
                 ents.append({'index': idx, 'status': word, 'data': en['octets'][:length],
                              'loose': loose, 'end': en['end']})
                 if rx['frame_ev']:
-                    events.append((EV_FRAME_DONE, 0, c, idx | ((word >> 30) & 1) << 15,
-                                   en['t']))
+                    info = idx | ((word >> 30) & 1) << 15
+                    events.append((EV_FRAME_DONE, 0, c,
+                                   (info, None) if en['end'] in unsure_c else info, en['t']))
             rings[c].append(ents)
     return rings, events
 
@@ -534,6 +711,7 @@ class TxTimeline:
         self.dry = []            # ring-empty parks: channel bit positions
         self.free = 0
         self.underrun = {}       # ring index (epoch 0) -> octets sent before the abort
+        self.stop_frame = None   # (out index, item) of the frame a pending stop waits for
 
     def nbits(self, payload):
         return tx_bits(payload, self.tx['fcs'])
@@ -618,14 +796,15 @@ class TxTimeline:
             return self.sched[0]
         return None
 
-    def locate(self, k):
-        """Line frame in the middle of the k-th item sent (counting all sent)."""
+    def locate(self, k, at=0.5):
+        """Line frame at fraction at (default the middle) of the k-th item sent
+        (counting all sent)."""
         n = len(self.out)
         j = k - n
         if not self.running or j < 0 or j >= len(self.sched):
             raise CaseError('tx channel %d: item %d not scheduled' % (self.o['chan'], k))
         i, s, e = self.sched[j]
-        f = frame_at(self.cap, (s + e) // 2)
+        f = frame_at(self.cap, s + int(at * (e - s)))
         m = margin_bits(self.cap, f)
         if s + m > self.cap[f] or self.cap[f + 1] + m > e:
             raise CaseError('tx channel %d: frame %d too short for the margin'
@@ -648,21 +827,35 @@ class TxTimeline:
                                 % self.o['chan'])
         return cur
 
+    def pending_until(self, t):
+        """End of the frame a stop still waits for at t, or None (plan D1:
+        later commands but a reset wait for it)."""
+        if self.stop_frame is not None and t < self.stop_frame[1]['e']:
+            return self.stop_frame[1]['e']
+        return None
+
     def stop(self, t):
+        """Returns the channel bit position where the stop completes."""
         self._commit(t)
+        if not self.running:
+            return t                # plan D3: on a stopped channel done at once
         cur = self._check_margin(t, True)
         if cur:
             self.sched.pop(0)
             self._sent(*cur)
+            self.stop_frame = (len(self.out) - 1, self.out[-1])
         self.queue = [i for i, _, _ in self.sched]
         self.sched = []
         self.running = False
         if not self.queue and cur is None:
             self.dry.append(self.free)
         self.free = max(self.free, t)
+        return cur[2] if cur else t
 
     def abort(self, t):
         self._commit(t)
+        if not self.running:
+            return                  # after a stop, abort or reset: nothing in flight
         cur = self._check_margin(t, False)
         if cur and len(self.sched) == 1 and self.dma_parked(t):
             self.dry.append(cur[1])
@@ -679,6 +872,24 @@ class TxTimeline:
 
     def reset(self, t, frames):
         self._commit(t)
+        if self.pending_until(t) is not None:
+            # plan D3: the reset ends the pending stop; its frame is cut on the line
+            k, it = self.stop_frame
+            m = margin_bits(self.cap, frame_at(self.cap, t))
+            if t - it['s'] < m or it['e'] - t < m:
+                raise CaseError('tx channel %d: reset near a frame boundary' % self.o['chan'])
+            if self.tx['idle'] != 'ones':
+                raise CaseError('tx reset in a frame needs all-ones idle to show as an abort')
+            self.out[k] = dict(it, kind='abort', e=t, wb=False)
+            self.free = t
+        self.stop_frame = None
+        last = self.out[-1] if self.out else None
+        if last and last['kind'] == 'abort' and last['wb'] and last['e'] == t:
+            # written right behind an abort: its write-back may be dropped (plan D3)
+            if not self.sc.optional_events:
+                raise CaseError('tx channel %d: abort and reset back to back need '
+                                'optional_events' % self.o['chan'])
+            last['wb_maybe'] = True
         cur = self._check_margin(t, False)
         if cur:
             if self.tx['idle'] != 'ones':
@@ -736,19 +947,26 @@ def tx_expect(sc):
         if 'at_frame' in cmd:
             f = cmd['at_frame']
         elif 'during' in cmd:
-            f = tl.locate(cmd['during'])
+            f = tl.locate(cmd['during'], cmd.get('at', 0.5))
+        elif 'after_prev' in cmd:
+            f = after_prev(sc, cmd)
         else:
-            raise CaseError('tx command needs at_frame or during')
+            raise CaseError('tx command needs at_frame, during or after_prev')
         cmd['frame'] = f
         t = tl.cap[f]
         op = cmd['op']
+        # plan D1: behind a pending stop every command but reset waits for it
+        wait = tl.pending_until(t)
+        if wait is not None and op != 'reset':
+            t = wait
+        done = t
         if op == 'start':
             if not tl.running and not tl.queue:
                 raise CaseError('tx start on channel %d with nothing to send: the start '
                                 'and its kick park on the empty ring; not modelled' % c)
             tl.start(t)
         elif op == 'stop':
-            tl.stop(t)
+            done = tl.stop(t)
         elif op == 'abort':
             tl.abort(t)
         elif op == 'reset':
@@ -757,6 +975,7 @@ def tx_expect(sc):
             tl.kick(t)
         else:
             raise CaseError('unknown command %s' % op)
+        cmd['done_f'] = frame_time(tl.cap, done)
     for c, tl in timelines.items():
         tl.finish(tl.cap[sc.nframes - 2])
         errs = [b for b in sc.bus_errors if b['dir'] == 'tx' and b['chan'] == c]
@@ -769,7 +988,8 @@ def tx_expect(sc):
             events.append((EV_BUS_ERR, 1, c, 0 if b['kind'] == 'data' else 1, 0.0))
         for it in tl.out:
             if it['wb'] and tl.tx['frame_ev']:
-                events.append((EV_FRAME_DONE, 1, c, it['index'],
+                events.append((EV_FRAME_DONE, 1, c,
+                               (it['index'], None) if it.get('wb_maybe') else it['index'],
                                frame_time(tl.cap, it['e'])))
         for pos in tl.dry:
             events.append((EV_RING_EMPTY, 1, c, 0, frame_time(tl.cap, pos)))
@@ -963,6 +1183,18 @@ def clk_loss_loa(events):
     have = set((e[2], e[4]) for e in events if e[0] == EV_LOA and e[3] & 1)
     return [(EV_LOA, 0, e[2], 1, e[4]) for e in events
             if e[0] == EV_CLK_LOSS and e[3] & 1 and (e[2], e[4]) not in have]
+
+
+def info_text(info):
+    """INFO of an expected event: one value, or the values allowed as a/b;
+    - stands for no event (it may be absent)."""
+    if isinstance(info, tuple):
+        return '/'.join('-' if v is None else '%04x' % v for v in info)
+    return '%04x' % info
+
+
+def info_first(info):
+    return info[0] if isinstance(info, tuple) else info
 
 
 def event_key(ev):

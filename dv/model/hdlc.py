@@ -281,6 +281,7 @@ class Receiver:
         self.hold = 0
         self.hold_n = 0
         self.stop_req = False
+        self.stopped_at = None        # stream index just past the bit that ended a stop
         self.flags_run = 0
         self.record_pos = record_pos
         self.frames = []
@@ -364,6 +365,7 @@ class Receiver:
                                 self.stop_req = False
                                 st = STOPPED
                                 i += 1
+                                self.stopped_at = i
                                 break
                             st = HUNT
                     i += 1
@@ -389,6 +391,7 @@ class Receiver:
                         self.stop_req = False
                         st = STOPPED
                         i += 1
+                        self.stopped_at = i
                         break
                     st = OPEN
                     i += 1

@@ -4,7 +4,7 @@
 import math
 
 from cases import CaseError
-from expect import OPS, DIRS, EV_LOA, clk_loss_loa, setup_events, hold_window
+from expect import OPS, DIRS, EV_LOA, clk_loss_loa, cmd_results, setup_events, hold_window
 
 REG = {'ID': 0x000, 'VERSION': 0x004, 'CAPS': 0x008, 'CTRL': 0x00C, 'STATUS': 0x010,
        'CMD': 0x014, 'MAP_SWAP': 0x018, 'MAP_BUSY': 0x01C, 'HWY_STATUS': 0x020,
@@ -110,7 +110,8 @@ def plan_memory(sc, mem, rx_rings, tx_timelines):
         rx = o['rx']
         if rx is None or c not in sc.rx_cap:
             continue
-        counts = [len(e) for e in rx_rings.get(c, [[]])]
+        # spare: owned descriptors beyond the expected frames, so the ring never runs dry
+        counts = [len(e) + rx['spare'] for e in rx_rings.get(c, [[]])]
         errs = [b for b in sc.bus_errors if b['dir'] == 'rx' and b['chan'] == c]
         if errs:
             counts[0] = errs[0]['frame'] + 1     # the failing descriptor is given too
@@ -241,16 +242,19 @@ def map_changes(sc, groups, events):
 
 
 def commands(sc, groups, rx_plan, tx_plan, tx_timelines, events):
-    def command(g, op, d, c, f):
+    seqs = {}
+
+    def command(g, op, d, c, f, done=None):
         g['lines'].append('W %05x %08x' % (REG['CMD'], cmd_word(op, d, c)))
+        seqs.setdefault((c, d), []).append({'op': op, 'f': f, 'done': done, 'ev': len(events)})
         events.append((6, DIRS[d], c, OPS[op], f + 0.1))
 
     for c, tl in sorted(tx_timelines.items()):
         sf = tl.tx['start_frame']
         if sf is not None:
             g = groups.at(sc.chans[c]['hwy'], sf)
-            command(g, 'start', 'tx', c, sf)
-            command(g, 'kick', 'tx', c, sf)
+            command(g, 'start', 'tx', c, sf, sf)
+            command(g, 'kick', 'tx', c, sf, sf)
     epochs = {}
     pending = {}
     for cmd in sc.cmds:
@@ -264,9 +268,10 @@ def commands(sc, groups, rx_plan, tx_plan, tx_timelines, events):
             else:
                 tx_ring_lines(sub, tx_plan[c], pending.pop((c, d)))
             g['lines'].extend(sub.lines)
-        command(g, op, d, c, f)
-        if d == 'tx' and op == 'start':
-            command(g, 'kick', d, c, f)
+        done = cmd.get('done_f', f)
+        command(g, op, d, c, f, done)
+        if d == 'tx' and op == 'start' and cmd.get('kick', True):
+            command(g, 'kick', d, c, f, done)
         if op == 'reset':
             epochs[(c, d)] = epochs.get((c, d), 0) + 1
             pending[(c, d)] = epochs[(c, d)]
@@ -279,7 +284,29 @@ def commands(sc, groups, rx_plan, tx_plan, tx_timelines, events):
         sub = Program()
         rx_ring_lines(sub, p, sc.chans[c]['rx']['buf_size'], 0, p['limit'])
         g['lines'].extend(sub.lines)
-        command(g, 'kick', 'rx', c, rf['frame'])
+        command(g, 'kick', 'rx', c, rf['frame'], rf['frame'])
+    # plan D2: INFO [5:4] RESULT, 1 for a command a later reset ended
+    for (c, d), seq in sorted(seqs.items()):
+        seq.sort(key=lambda x: (x['f'], x['ev']))          # the order written
+        for x, res in zip(seq, cmd_results(seq)):
+            ev = events[x['ev']]
+            info = tuple(OPS[x['op']] | r << 4 for r in res) if isinstance(res, tuple) else \
+                OPS[x['op']] | res << 4
+            events[x['ev']] = ev[:3] + (info,) + ev[4:]
+    # plan D4: a command that waits holds one of the executor's 8 entries; more than 7
+    # waiting at once would fill the table and hold every channel's commands
+    spans = []
+    for seq in seqs.values():
+        for j, x in enumerate(seq):
+            r = next((y['f'] for y in seq[j + 1:] if y['op'] == 'reset'), None)
+            end = min(v for v in (x['done'], r) if v is not None)
+            if end > x['f'] + 0.25:
+                spans.append((x['f'], end))
+    for f, _ in spans:
+        n = sum(1 for a, b in spans if a <= f < b)
+        if n > 7:
+            raise CaseError('%d commands wait at frame %d: more than the command table holds'
+                            % (n, f))
 
 
 def build(sc, rx_rings, tx_timelines, events):

@@ -5,7 +5,7 @@ import os
 
 import hdlc
 from tdm import MapTimeline, demap, read_hex
-from expect import event_key
+from expect import event_key, info_text
 
 MAX_REPORT = int(os.environ.get("MDH_MAX_REPORT", "20"))
 
@@ -142,14 +142,19 @@ def compare_tx_wb(info, out, fails):
 
 
 def parse_events(lines):
+    """Event lines; an expected INFO may list the values allowed, a/b."""
     out = []
     for line in lines or []:
         p = line.split()
-        out.append((int(p[0], 0), int(p[1], 0), int(p[2], 0), int(p[3], 16)))
+        info = tuple(None if v == '-' else int(v, 16) for v in p[3].split('/'))
+        out.append((int(p[0], 0), int(p[1], 0), int(p[2], 0),
+                    info if len(info) > 1 else info[0]))
     return out
 
 
-def compare_events(exp, got, ignore, fails):
+def compare_events(exp, got, ignore, fails, cmd_order=False):
+    """cmd_order: CMD_DONE in command order per channel and direction (plan
+    D2), otherwise as a multiset."""
     def group(evs):
         g = {}
         for ev in evs:
@@ -161,19 +166,56 @@ def compare_events(exp, got, ignore, fails):
     names = {1: 'FRAME_DONE', 2: 'RING_EMPTY', 3: 'UNDERRUN', 4: 'LOST', 5: 'BUS_ERR',
              6: 'CMD_DONE', 7: 'MAP_SWAPPED', 8: 'LOA', 9: 'CLK_LOSS', 10: 'TXF_UFL',
              11: 'OVERFLOW'}
+    def allowed(x):
+        return x if isinstance(x, tuple) else (x,)
+
+    def matches(e, g):
+        # e in order, each entry a set of INFO values, None: may be absent
+        reach = {0}
+        for x in e:
+            nxt = set()
+            for j in reach:
+                if j < len(g) and g[j] in allowed(x):
+                    nxt.add(j + 1)
+                if None in allowed(x):
+                    nxt.add(j)
+            reach = nxt
+        return len(g) in reach
+
+    def unordered(e, g):
+        # single values first, then entries with alternatives, then optional ones
+        rest = list(g)
+        for x in sorted(e, key=lambda x: (len(allowed(x)), None in allowed(x))):
+            hit = next((v for v in rest if v in allowed(x)), None)
+            if hit is not None:
+                rest.remove(hit)
+            elif None not in allowed(x):
+                return False
+        return not rest
+
     for key in sorted(set(ge) | set(gg)):
         e, g = ge.get(key, []), gg.get(key, [])
-        if key[0] == 6:
+        if key[0] == 6 and not cmd_order:
             # a command that waits (stop) may complete after the next one
-            e, g = sorted(e), sorted(g)
+            if unordered(e, g):
+                continue
+            e = sorted(e, key=lambda x: allowed(x)[0])
+            g = sorted(g)
+        elif matches(e, g):
+            continue
         t, d, c = key
         what = 'events %s dir %s chan %s' % (names.get(t, t), d if d >= 0 else '-',
                                              c if c >= 0 else '-')
-        if len(e) != len(g):
-            fails.append('%s: expected %d got %d' % (what, len(e), len(g)))
-        elif e != g:
-            k = next(i for i in range(len(e)) if e[i] != g[i])
-            fails.append('%s event %d: expected info %04x got %04x' % (what, k, e[k], g[k]))
+        need = sum(1 for x in e if None not in allowed(x))
+        bad = [i for i in range(min(len(e), len(g))) if g[i] not in allowed(e[i])]
+        if need == len(e) and len(e) == len(g) and bad:
+            fails.append('%s event %d: expected info %s got %04x'
+                         % (what, bad[0], info_text(e[bad[0]]), g[bad[0]]))
+        else:
+            fails.append('%s: expected %s got %d (expected info %s, got %s)'
+                         % (what, len(e) if need == len(e) else '%d..%d' % (need, len(e)),
+                            len(g), ' '.join(info_text(x) for x in e[:12]),
+                            ' '.join('%04x' % x for x in g[:12])))
 
 
 def latency(info, out):
@@ -304,7 +346,7 @@ def check(case, rundir, write_decoded=True, parts=('rx', 'tx', 'events', 'figure
             fails.append('no out/events.txt')
         else:
             compare_events(e, parse_events(got), set(tuple(x) for x in info['events_ignore']),
-                           fails)
+                           fails, info.get('cmd_order', False))
     if 'figures' in parts:
         check_figures(info, out, fails)
     if not fails:

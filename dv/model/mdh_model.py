@@ -42,11 +42,14 @@ def model(name, config):
                                           'frames %d..%d' % (c, a, b))
     rx_cmds = expect.resolve_rx_cmds(sc, intents)
     cuts = {}
-    decoded, streams = expect.decode_rx(sc, line, rx_cmds, cuts=cuts)
+    unsure = {}
+    decoded, streams = expect.decode_rx(sc, line, rx_cmds, cuts=cuts, unsure=unsure)
     alt = None
-    if sc.rx_substitute or any(op == 'abort' for v in rx_cmds.values() for _, op, _ in v):
+    # timing variant: aborts cut frames later, commands behind a stop start later
+    if sc.rx_substitute or any(op in ('abort', 'stop') for v in rx_cmds.values()
+                               for _, op, _ in v):
         alt, _ = expect.decode_rx(sc, line, rx_cmds, shift=0.25, subst_alt=True)
-    rings, rx_events = expect.rx_expect(sc, decoded, alt, cuts)
+    rings, rx_events = expect.rx_expect(sc, decoded, alt, cuts, unsure)
     events = rx_events + tx_events
     prog, plus, layout = hostprog.build(sc, rings, timelines, events)
     g = Generated()
@@ -93,7 +96,7 @@ def write(g, outdir):
     with open(os.path.join(exp, 'events.txt'), 'w') as fh:
         fh.write('# expected events: type dir chan info\n')
         for ev in sorted(g.events, key=lambda e: (expect.event_key(e), e[4])):
-            fh.write('%d %d %d %04x\n' % ev[:4])
+            fh.write('%d %d %d %s\n' % (ev[0], ev[1], ev[2], expect.info_text(ev[3])))
     info = {'case': sc.name, 'config': sc.config, 'H': sc.H, 'S': sc.S,
             'nframes': sc.nframes, 'rx_chans': rx_chans,
             'tx_chans': {str(c): v for c, v in tx_chans.items()},
@@ -105,6 +108,7 @@ def write(g, outdir):
                 for c, epochs in sorted(g.rings.items())},
             'rx_hwy': {str(c): h for c, h in sc.rx_hwy.items()},
             'events': sc.events_mode, 'events_ignore': [list(x) for x in sc.events_ignore],
+            'cmd_order': sc.cmd_order,
             'targets': targets(g)}
     if sc.underruns:
         # transmit write-backs (out/status_wr.txt 't' lines): every frame sent or

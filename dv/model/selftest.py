@@ -296,15 +296,21 @@ def aborts_and_status():
     assert word == 5 | 1 << 17 | 1 << 30
 
 
-@test
-def receiver_commands():
+def two_frames(flags_between):
+    """A 40-octet frame of A, flags, one of B, a flag, idle ones."""
     w = hdlc.LineWriter()
     w.flags(1)
     w.frame_body(b'A' * 40, 16)
-    w.flags(1)
+    w.flags(flags_between)
     w.frame_body(b'B' * 40, 16)
     w.flags(1)
     w.ones(20)
+    return w
+
+
+@test
+def receiver_commands():
+    w = two_frames(1)
     mid1 = 200
     got = hdlc.decode(w.bits, commands=[(mid1, 'stop')])
     assert len(got) == 1 and got[0].octets[:40] == b'A' * 40          # frame finishes
@@ -314,6 +320,44 @@ def receiver_commands():
     assert got == []
     got = hdlc.decode(w.bits, commands=[(mid1, 'reset'), (mid1 + 10, 'start')])
     assert len(got) == 1 and got[0].octets[:2] == b'BB'
+
+
+@test
+def receiver_command_sequences():
+    # plan D1/D3 on one receive stream: a stop waits for the frame end, the
+    # commands behind it wait for the stop; abort and reset start at once
+    bits = two_frames(8).bits
+    mid1 = 200
+    end1 = hdlc.decode(bits)[0].end + 1         # just past the closing flag
+
+    def run(cmds):
+        rc = expect.RxCommands(bits, False, 3, True, 40)
+        for idx, op, cmd in cmds:
+            rc.command(op, cmd, idx)
+        return [fr for _, fr in rc.finish()]
+
+    stop, start = {}, {}
+    got = run([(mid1, 'stop', stop), (mid1 + 10, 'start', start)])
+    assert [fr.octets[:2] for fr in got] == [b'AA', b'BB']      # runs again after the stop
+    assert stop['rx_done'] == end1 and start['rx_done'] == end1 + 3
+    got = run([(mid1, 'stop', stop), (mid1, 'stop', {})])
+    assert [fr.octets[:2] for fr in got] == [b'AA']
+    got = run([(mid1, 'stop', stop), (mid1 + 10, 'abort', {})])
+    assert len(got) == 1 and got[0].kind == 'cmd_abort' and stop['rx_done'] == mid1 + 10
+    stop, start, reset = {}, {}, {}
+    got = run([(mid1, 'stop', stop), (mid1, 'start', start), (mid1 + 10, 'reset', reset)])
+    assert got == [] and stop['rx_done'] is None and start['rx_done'] is None
+    # a stop about to end when the reset comes: its end is known
+    got = run([(end1 - 20, 'stop', stop), (end1 - 20, 'reset', reset)])
+    assert stop['rx_done'] == end1
+    # results: back to back either, pending 1, done 0
+    seq = [{'op': 'stop', 'f': 10, 'done': 10.2}, {'op': 'reset', 'f': 10, 'done': 10}]
+    assert expect.cmd_results(seq) == [(0, 1), 0]
+    seq = [{'op': 'stop', 'f': 10, 'done': 30.0}, {'op': 'start', 'f': 12, 'done': 30.0},
+           {'op': 'reset', 'f': 14, 'done': 14}, {'op': 'start', 'f': 20, 'done': 20}]
+    assert expect.cmd_results(seq) == [1, 1, 0, 0]
+    seq = [{'op': 'abort', 'f': 10, 'done': 10}, {'op': 'reset', 'f': 12, 'done': 12}]
+    assert expect.cmd_results(seq) == [0, 0]
 
 
 @test
@@ -507,7 +551,8 @@ def emulate(g, rundir, extra_frames=16):
                 fh.write('%d %08x %s\n' % (e['index'], e['status'], e['data'].hex()))
     with open(os.path.join(out, 'events.txt'), 'w') as fh:
         for ev in sorted(g.events, key=lambda e: e[4]):       # posted in time order
-            fh.write('%d %d %d %04x\n' % ev[:4])
+            if expect.info_first(ev[3]) is not None:
+                fh.write('%d %d %d %04x\n' % (ev[0], ev[1], ev[2], expect.info_first(ev[3])))
     lines, streams = expect.synth_tx_lines(sc, g.timelines, sc.nframes + extra_frames)
     for h in range(sc.H):
         write_hex(os.path.join(out, 'txline_hwy%d.hex' % h), lines[h])
@@ -622,7 +667,7 @@ def check_program(g):
     done = {}
     for ev in sorted(g.events, key=lambda e: e[4]):
         if ev[0] == expect.EV_CMD_DONE:
-            done.setdefault((ev[1], ev[2]), []).append(ev[3])
+            done.setdefault((ev[1], ev[2]), []).append(expect.info_first(ev[3]) & 7)
     assert cmds == done, 'commands written and CMD_DONE expected differ'
     # error addresses hit the intended descriptor or buffer word
     plus_err = [int(x.split('=')[1], 16) for x in g.plus if x.startswith('+err_addr=')]
