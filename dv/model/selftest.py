@@ -361,6 +361,57 @@ def receiver_command_sequences():
 
 
 @test
+def command_pairs_outcomes():
+    """Expected outcomes of the pair cases, worked out by hand from plan D."""
+    pairs = [(a, b) for a in ('start', 'stop', 'abort', 'reset')
+             for b in ('start', 'stop', 'abort', 'reset')]
+
+    def cmd_done(g, d, c):
+        # after the setup's reset and start (transmit: and the kick)
+        return [e[3] for e in sorted(g.events, key=lambda e: e[4])
+                if e[0] == expect.EV_CMD_DONE and e[1] == d and e[2] == c][2 + d:]
+
+    # receive, back to back in a gap (5 frames) and in a long frame (6 frames): frames
+    # in the last ring. Running after the pair: all; stopped: the two before the later
+    # start are missed; a reset starts a new ring
+    for name, n in (('cmd_pairs_rx_gap', 5), ('cmd_pairs_rx_frame', 6)):
+        g = mdh_model.model(name, 'linecard')
+        for c, (a, b) in enumerate(pairs):
+            if 'reset' in (a, b):
+                want = 4 if (a, b) == ('reset', 'start') else 2
+            else:
+                want = n if b == 'start' else n - 2
+            assert len(g.rings[c][-1]) == want, (name, c, a, b, len(g.rings[c][-1]), want)
+            assert not [e for e in g.events if e[0] == expect.EV_RING_EMPTY and e[2] == c]
+        assert cmd_done(g, 0, 4) == [2, 1]                                  # stop, start
+        assert cmd_done(g, 0, 3) == [(1, 0x11), 4, 1]                       # may have ended
+        assert cmd_done(g, 0, 15) == [(4, 0x14), 4, 1]
+        assert cmd_done(g, 0, 7) == ([(2, 0x12), 4, 1] if n == 5 else [0x12, 4, 1])
+    assert g.rings[4][-1][1]['status'] == 122                              # stop then start
+    frame = g.rings[6][-1][1]                        # stop then abort: cut at once
+    assert frame['status'] & 1 << 17 and frame['loose'] is not None
+    fd = [e[3] for e in g.events if e[0] == expect.EV_FRAME_DONE and e[2] == 11]
+    assert fd[1] == (0x8001, None)                   # abort then reset: status may be lost
+    g = mdh_model.model('cmd_pairs_rx_pending', 'linecard')
+    assert [cmd_done(g, 0, c) for c in range(4)] == [[2, 1], [2, 2, 1], [2, 3, 1],
+                                                     [0x12, 4, 1]]
+    assert [len(g.rings[c][-1]) for c in range(4)] == [6, 4, 4, 2]
+
+    def items(g, c):
+        return [len(x) // 2 if x != 'ABORT' else x for x in expect.tx_items_lines(g.timelines[c])]
+    g = mdh_model.model('cmd_pairs_tx_frame', 'linecard')
+    assert items(g, 0) == [20, 160, 48, 48] and items(g, 1) == [20, 160, 48, 48]
+    assert items(g, 2) == [20, 'ABORT', 48, 48] and items(g, 3) == [20, 'ABORT', 30, 30]
+    assert cmd_done(g, 1, 3) == [(1, 0x11), 4, 1, 5] and cmd_done(g, 1, 0) == [1, 1]
+    for name in ('cmd_pairs_tx_stop', 'cmd_pairs_tx_pending'):
+        g = mdh_model.model(name, 'linecard')
+        # stop then abort: the abort waits for the stop, the frame goes out whole
+        assert items(g, 2) == [20, 160, 48, 48] and cmd_done(g, 1, 2) == [2, 3, 1, 5]
+        assert items(g, 3) == [20, 'ABORT', 30, 30] and cmd_done(g, 1, 3) == [0x12, 4, 1, 5]
+        assert cmd_done(g, 1, 0) == [2, 1, 5] and items(g, 0) == [20, 160, 48, 48]
+
+
+@test
 def pool_overrun_and_lost():
     rng = random.Random(3)
 
