@@ -199,6 +199,12 @@ def expand(name, config, raw=None):
     sc.eq_size_force = spec.get('eq_size')
     sc.optional_events = bool(spec.get('optional_events', False))
     sc.cmd_order = bool(spec.get('cmd_order', False))
+    sc.bringup = None
+    if spec.get('bringup'):
+        sc.bringup = merge({'coal_count': 4, 'coal_time': 50, 'irq_enable': 0xF},
+                           spec['bringup'])
+        if sc.bringup.get('order') not in ('enable_last', 'enable_first'):
+            raise CaseError('bringup order: enable_last or enable_first')
 
     defaults = spec.get('defaults', {})
     rx_def = merge(RX_DEFAULT, defaults.get('rx', {}))

@@ -65,6 +65,10 @@ class Program:
     def r(self, addr, data, mask=0xFFFFFFFF):
         self.lines.append('R %05x %08x %08x' % (addr, data & 0xFFFFFFFF, mask))
 
+    def poll(self, addr, data, mask, us):
+        """Read until the value matches under mask; the harness fails after us."""
+        self.lines.append('P %05x %08x %08x %d' % (addr, data & 0xFFFFFFFF, mask, us))
+
     def m(self, addr, data):
         self.lines.append('M %08x %08x' % (addr, data & 0xFFFFFFFF))
 
@@ -138,13 +142,28 @@ def plan_memory(sc, mem, rx_rings, tx_timelines):
     return rings, rx_plan, tx_plan
 
 
+INIT_WAIT_US = 200      # reset sweep of the context RAMs
+SWAP_WAIT_US = 400      # a swap waits for its highway's next frame, then copies
+
+
 def setup(sc, prog, eq_base, eq_size, rx_plan, tx_plan, tx_timelines, events):
     S = sc.S
+    bring = sc.bringup
+    if bring:
+        # bring-up sequence of the architecture plan, part E
+        prog.lines.append('# bring-up (%s): wait for the reset sweep' % bring['order'])
+        prog.poll(REG['STATUS'], 0, 1, INIT_WAIT_US)
     prog.lines.append('# identity, then the event queue before anything can post')
     prog.r(REG['ID'], ID_VALUE)
     prog.r(REG['CAPS'], sc.H | (S // 4) << 8 | sc.C << 16)
     prog.w(REG['EQ_BASE'], eq_base)
     prog.w(REG['EQ_SIZE'], eq_size)
+    if bring:
+        prog.w(REG['COAL_COUNT'], bring['coal_count'])
+        prog.w(REG['COAL_TIME'], bring['coal_time'])
+        prog.w(REG['IRQ_ENABLE'], bring['irq_enable'])
+        if bring['order'] == 'enable_first':
+            prog.w(REG['CTRL'], 1)
     prog.lines.append('# descriptor rings and transmit frames')
     for c, p in sorted(rx_plan.items()):
         rx_ring_lines(prog, p, sc.chans[c]['rx']['buf_size'], 0, 0, p['limit'])
@@ -180,7 +199,10 @@ def setup(sc, prog, eq_base, eq_size, rx_plan, tx_plan, tx_timelines, events):
                 swaps.append((h, DIRS[d]))
                 swap_word |= 1 << (h + 16 * DIRS[d])
     prog.w(REG['MAP_SWAP'], swap_word)
-    prog.w(REG['CTRL'], 1)
+    if bring:
+        prog.poll(REG['MAP_BUSY'], 0, 0xFFFFFFFF, SWAP_WAIT_US)
+    else:
+        prog.w(REG['CTRL'], 1)
     prog.lines.append('# reset and start the channels')
     cmds = []
     for c in sorted(rx_plan):
@@ -191,6 +213,8 @@ def setup(sc, prog, eq_base, eq_size, rx_plan, tx_plan, tx_timelines, events):
             cmds += [('start', 'tx', c), ('kick', 'tx', c)]
     for op, d, c in cmds:
         prog.w(REG['CMD'], cmd_word(op, d, c))
+    if bring and bring['order'] == 'enable_last':
+        prog.w(REG['CTRL'], 1)
     events.extend(setup_events(sc, swaps, [(OPS[op], DIRS[d], c) for op, d, c in cmds]))
 
 
@@ -332,6 +356,9 @@ def build(sc, rx_rings, tx_timelines, events):
         events.append(tuple(ev[:4]) + (ev[4] if len(ev) > 4 else 0.0,))
     events.extend(clk_loss_loa(events))
     evq = EventQueueModel(1 << eq_size, events)
+    if sc.bringup:
+        evq.coal_count = sc.bringup['coal_count']
+        evq.coal_time = sc.bringup['coal_time']
 
     def pulse_us(h, f):
         return sc.phase_ns[h] / 1000.0 + 125.0 * f
@@ -401,11 +428,14 @@ def plusargs(sc, rx_plan, tx_plan, rings, eq_base, eq_size):
 
 
 def line_cost(lines):
-    """Microseconds a host spends: 0.1 per register access, 0.0125 per preload."""
+    """Microseconds a host spends: 0.1 per register access, 0.0125 per preload,
+    a poll's limit."""
     t = 0.0
     for line in lines:
         if line[:2] == 'M ':
             t += 0.0125
+        elif line[:2] == 'P ':
+            t += int(line.split()[4])          # as long as the harness waits
         elif line[:1] in 'WR':
             t += 0.1
     return t
