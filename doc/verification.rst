@@ -109,6 +109,23 @@ Conventions of the model where the plan leaves a choice:
   RING_EMPTY in either direction each time a ring runs dry (also after the last
   frame) and for each kick that finds it still empty, and an LOA (INFO 1) with
   each CLK_LOSS (INFO 1).
+- Command sequences (plan of changes, part D): a command waits until the
+  earlier ones of its channel and direction have posted CMD_DONE, except a
+  receive abort and any reset, which start at once; a reset ends the pending
+  ones. The receive decoder applies the commands behind a pending stop just
+  after its frame end (in the timing variant one line frame later), a transmit
+  command behind a pending stop at the end of the frame in flight. CMD_DONE
+  carries ``INFO`` = OP | RESULT << 4: 1 for a command a later reset finds
+  pending (a stop waiting for its frame end, or a command behind it), either
+  value for a command the reset follows in the same program group, 0
+  otherwise. With ``cmd_order`` the check takes CMD_DONE in command order.
+- Where the documents leave the outcome open, ``expect/events.txt`` lists the
+  values allowed as ``a/b``, and ``-`` for an event that may be missing
+  (``optional_events``): the FRAME_DONE of a frame an abort closes right before
+  a reset (its status or write-back may be dropped).
+- A case may not have more than 7 commands waiting at once (each holds one of
+  the command table's 8 entries; a full table would hold every channel's
+  commands).
 - ``+err_addr`` answers ERR to every access to that word; ``+fp_fault<h>`` may
   repeat, and early or late moves the pulse only, not the data.
 - Transmit underruns (case key ``underruns``): ``+hold`` delays the answer to
@@ -155,7 +172,9 @@ Key                   Meaning
 ``defaults``          ``rx``/``tx`` settings for every channel
 rx settings           ``fcs`` 16/32, ``max_len``, ``frame_ev``, ``units``,
                       ``thresh``, ``buf`` (SIZE), ``idle`` flags/ones, ``unused``
-                      ones/random, ``desc_limit``, ``frames`` or ``gen``
+                      ones/random, ``desc_limit``, ``spare`` (owned descriptors
+                      beyond the expected frames: the ring never runs dry),
+                      ``frames`` or ``gen``
 tx settings           ``fcs``, ``frame_ev``, ``idle``, ``min_flags``, ``units``,
                       ``thresh``, ``start_frame``, ``frames`` or ``gen``
 receive frame         ``len``, ``payload``, ``flags`` before it, ``share_zero``,
@@ -170,7 +189,11 @@ receive frame         ``len``, ``payload``, ``flags`` before it, ``share_zero``,
 ``random_settings``   random FCS, MAX_LEN, SIZE, idle, MIN_FLAGS per channel
 ``map_changes``       [{frame, hwy, dir, set: [{chan, slots}]}] or {count, kind
                       swap/move/width/mixed, dir, first, last}
-``cmds``              [{chan, dir, op, at_frame, during or gap_after, frames}]
+``cmds``              [{chan, dir, op, at_frame, during (with ``at``, the
+                      fraction of that frame, default 0.5), gap_after or
+                      after_prev (frames after the channel's previous command
+                      in the list; 0: back to back), frames, kick}]; ``kick``
+                      false: no kick behind a transmit start
 ``cmds_all``          the same for every channel
 ``refills``           [{chan, at_frame or gap_after}]: withheld descriptors, kick
 ``bus_errors``        [{dir, chan, kind data/desc, frame}]
@@ -185,7 +208,19 @@ receive frame         ``len``, ``payload``, ``flags`` before it, ``share_zero``,
 ``swap_all``          initial swap of highways without channels too (default)
 ``map_busy_probe``    a refused (``WE``) shadow write after the first swap
 ``targets``           figures to check: {key: "<40", ...}
+``bringup``           {order ``enable_last`` or ``enable_first``, coal_count,
+                      coal_time, irq_enable}: the setup follows the plan's
+                      bring-up sequence (part E), below
+``cmd_order``         CMD_DONE compared in command order
+``optional_events``   events the documents leave open may be missing
 ====================  ============================================================
+
+Bring-up (``bringup``): poll ``STATUS.INIT_BUSY`` = 0; ``EQ_BASE``,
+``EQ_SIZE``, ``COAL_COUNT``, ``COAL_TIME``, ``IRQ_ENABLE``; rings and frames
+in memory; channel configuration; maps and ``MAP_SWAP``, poll ``MAP_BUSY`` =
+0; reset and start per direction; ``CTRL.ENABLE`` = 1 last
+(``enable_last``), or right after the event queue (``enable_first``). Without
+it the setup enables after ``MAP_SWAP`` and does not poll.
 
 Bus-functional model  s (``dv/bfm``)
 --------------------  --------------
@@ -297,6 +332,8 @@ directory ``build/<config>/<case>/``.
    - ``F <h> <n>``: wait until highway h has sent frame pulse number n;
    - ``T <us>``: wait the given microseconds;
    - ``Q <n>``: wait until n events have been written to the event queue;
+   - ``P <addr> <data> <mask> <us>``: read every microsecond until the value
+     matches under mask; an error if it does not within ``us``;
    - ``E``: end of program (the harness then drains for ``drain_us`` and
      dumps).
 
@@ -325,7 +362,9 @@ directory ``build/<config>/<case>/``.
 
 ``expect/events.txt`` and ``out/events.txt``
    One line per event entry: ``<type> <dir> <chan> <info hex>``; compared as a
-   multiset per channel and type, in order within a channel and type.
+   multiset per channel and type, in order within a channel and type. An
+   expected INFO may be ``a/b`` (either value) and include ``-`` (the event
+   may be missing).
 
 ``out/figures.txt``
    ``key value`` lines: ``busy_pct``, ``cycles``, ``busy_cycles``,
@@ -508,6 +547,19 @@ Test                        What it shows                                       
                             that channel stops with BUS_ERR, others exact
 ``cmd``                     start, stop, abort, reset per direction with frames in          commands
                             flight, back to back
+``cmd_pairs_rx_gap``,       (line-card) every ordered pair of start, stop, abort, reset     command sequences
+``cmd_pairs_rx_frame``      on one receive channel back to back, between frames and in a
+                            long frame: CMD_DONE in order with RESULT, later frames show
+                            the channel's state; other channels exact
+``cmd_pairs_rx_pending``    (line-card) a receive stop waiting for the end of a long        command sequences
+                            frame, then start, stop, abort or reset
+``cmd_pairs_tx_frame``,     (line-card) the pairs on one transmit channel back to back in   command sequences
+``cmd_pairs_tx_stop``       a long frame (start, abort, reset first; stop first)
+``cmd_pairs_tx_pending``    (line-card) a transmit stop early in a long frame, the second   command sequences
+                            command while it is still sent
+``bringup_enable_last``     the plan's bring-up order, ``CTRL.ENABLE`` = 1 last; traffic    bring-up
+                            in both directions exact
+``bringup_enable_first``    ``CTRL.ENABLE`` = 1 before channels and maps; traffic exact     bring-up
 ``tx_underrun``             a host read in one superchannel frame held 400 us: that frame   transmit underrun
                             aborted, one UNDERRUN (its sent number), written back; every
                             other frame of every channel and direction exact
