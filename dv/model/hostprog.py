@@ -4,7 +4,8 @@
 import math
 
 from cases import CaseError
-from expect import OPS, DIRS, EV_CMD_DONE, EV_LOA, clk_loss_loa, setup_events, hold_window
+from expect import OPS, DIRS, EV_CMD_DONE, EV_LOA, clk_loss_loa, cmd_results, setup_events, \
+    hold_window
 
 REG = {'ID': 0x000, 'VERSION': 0x004, 'CAPS': 0x008, 'CTRL': 0x00C, 'STATUS': 0x010,
        'CMD': 0x014, 'MAP_SWAP': 0x018, 'MAP_BUSY': 0x01C, 'HWY_STATUS': 0x020,
@@ -67,6 +68,10 @@ class Program:
     def r(self, addr, data, mask=0xFFFFFFFF):
         self.lines.append('R %05x %08x %08x' % (addr, data & 0xFFFFFFFF, mask))
 
+    def poll(self, addr, data, mask, us):
+        """Read until the value matches under mask; the harness fails after us."""
+        self.lines.append('P %05x %08x %08x %d' % (addr, data & 0xFFFFFFFF, mask, us))
+
     def m(self, addr, data):
         self.lines.append('M %08x %08x' % (addr, data & 0xFFFFFFFF))
 
@@ -112,7 +117,8 @@ def plan_memory(sc, mem, rx_rings, tx_timelines):
         rx = o['rx']
         if rx is None or c not in sc.rx_cap:
             continue
-        counts = [len(e) for e in rx_rings.get(c, [[]])]
+        # spare: owned descriptors beyond the expected frames, so the ring never runs dry
+        counts = [len(e) + rx['spare'] for e in rx_rings.get(c, [[]])]
         errs = [b for b in sc.bus_errors if b['dir'] == 'rx' and b['chan'] == c]
         if errs:
             counts[0] = errs[0]['frame'] + 1     # the failing descriptor is given too
@@ -139,13 +145,28 @@ def plan_memory(sc, mem, rx_rings, tx_timelines):
     return rings, rx_plan, tx_plan
 
 
+INIT_WAIT_US = 200      # reset sweep of the context RAMs
+SWAP_WAIT_US = 400      # a swap waits for its highway's next frame, then copies
+
+
 def setup(sc, prog, eq_base, eq_size, rx_plan, tx_plan, tx_timelines, events):
     S = sc.S
+    bring = sc.bringup
+    if bring:
+        # bring-up sequence of the architecture plan, part E
+        prog.lines.append('# bring-up (%s): wait for the reset sweep' % bring['order'])
+        prog.poll(REG['STATUS'], 0, 1, INIT_WAIT_US)
     prog.lines.append('# identity, then the event queue before anything can post')
     prog.r(REG['ID'], ID_VALUE)
     prog.r(REG['CAPS'], sc.H | (S // 4) << 8 | sc.C << 16)
     prog.w(REG['EQ_BASE'], eq_base)
     prog.w(REG['EQ_SIZE'], eq_size)
+    if bring:
+        prog.w(REG['COAL_COUNT'], bring['coal_count'])
+        prog.w(REG['COAL_TIME'], bring['coal_time'])
+        prog.w(REG['IRQ_ENABLE'], bring['irq_enable'])
+        if bring['order'] == 'enable_first':
+            prog.w(REG['CTRL'], 1)
     prog.lines.append('# descriptor rings and transmit frames')
     for c, p in sorted(rx_plan.items()):
         rx_ring_lines(prog, p, sc.chans[c]['rx']['buf_size'], 0, 0, p['limit'])
@@ -181,7 +202,10 @@ def setup(sc, prog, eq_base, eq_size, rx_plan, tx_plan, tx_timelines, events):
                 swaps.append((h, DIRS[d]))
                 swap_word |= 1 << (h + 16 * DIRS[d])
     prog.w(REG['MAP_SWAP'], swap_word)
-    prog.w(REG['CTRL'], 1)
+    if bring:
+        prog.poll(REG['MAP_BUSY'], 0, 0xFFFFFFFF, SWAP_WAIT_US)
+    else:
+        prog.w(REG['CTRL'], 1)
     prog.lines.append('# reset and start the channels')
     cmds = []
     for c in sorted(rx_plan):
@@ -192,6 +216,8 @@ def setup(sc, prog, eq_base, eq_size, rx_plan, tx_plan, tx_timelines, events):
             cmds += [('start', 'tx', c), ('kick', 'tx', c)]
     for op, d, c in cmds:
         prog.w(REG['CMD'], cmd_word(op, d, c))
+    if bring and bring['order'] == 'enable_last':
+        prog.w(REG['CTRL'], 1)
     events.extend(setup_events(sc, swaps, [(OPS[op], DIRS[d], c) for op, d, c in cmds]))
 
 
@@ -243,16 +269,19 @@ def map_changes(sc, groups, events):
 
 
 def commands(sc, groups, rx_plan, tx_plan, tx_timelines, events):
-    def command(g, op, d, c, f):
+    seqs = {}
+
+    def command(g, op, d, c, f, done=None):
         g['lines'].append('W %05x %08x' % (REG['CMD'], cmd_word(op, d, c)))
+        seqs.setdefault((c, d), []).append({'op': op, 'f': f, 'done': done, 'ev': len(events)})
         events.append((6, DIRS[d], c, OPS[op], f + 0.1))
 
     for c, tl in sorted(tx_timelines.items()):
         sf = tl.tx['start_frame']
         if sf is not None:
             g = groups.at(sc.chans[c]['hwy'], sf)
-            command(g, 'start', 'tx', c, sf)
-            command(g, 'kick', 'tx', c, sf)
+            command(g, 'start', 'tx', c, sf, sf)
+            command(g, 'kick', 'tx', c, sf, sf)
     epochs = {}
     pending = {}
     for cmd in sc.cmds:
@@ -266,9 +295,10 @@ def commands(sc, groups, rx_plan, tx_plan, tx_timelines, events):
             else:
                 tx_ring_lines(sub, tx_plan[c], pending.pop((c, d)))
             g['lines'].extend(sub.lines)
-        command(g, op, d, c, f)
-        if d == 'tx' and op == 'start':
-            command(g, 'kick', d, c, f)
+        done = cmd.get('done_f', f)
+        command(g, op, d, c, f, done)
+        if d == 'tx' and op == 'start' and cmd.get('kick', True):
+            command(g, 'kick', d, c, f, done)
         if op == 'reset':
             epochs[(c, d)] = epochs.get((c, d), 0) + 1
             pending[(c, d)] = epochs[(c, d)]
@@ -281,7 +311,29 @@ def commands(sc, groups, rx_plan, tx_plan, tx_timelines, events):
         sub = Program()
         rx_ring_lines(sub, p, sc.chans[c]['rx']['buf_size'], 0, p['limit'])
         g['lines'].extend(sub.lines)
-        command(g, 'kick', 'rx', c, rf['frame'])
+        command(g, 'kick', 'rx', c, rf['frame'], rf['frame'])
+    # plan D2: INFO [5:4] RESULT, 1 for a command a later reset ended
+    for (c, d), seq in sorted(seqs.items()):
+        seq.sort(key=lambda x: (x['f'], x['ev']))          # the order written
+        for x, res in zip(seq, cmd_results(seq)):
+            ev = events[x['ev']]
+            info = tuple(OPS[x['op']] | r << 4 for r in res) if isinstance(res, tuple) else \
+                OPS[x['op']] | res << 4
+            events[x['ev']] = ev[:3] + (info,) + ev[4:]
+    # plan D4: a command that waits holds one of the executor's 8 entries; more than 7
+    # waiting at once would fill the table and hold every channel's commands
+    spans = []
+    for seq in seqs.values():
+        for j, x in enumerate(seq):
+            r = next((y['f'] for y in seq[j + 1:] if y['op'] == 'reset'), None)
+            end = min(v for v in (x['done'], r) if v is not None)
+            if end > x['f'] + 0.25:
+                spans.append((x['f'], end))
+    for f, _ in spans:
+        n = sum(1 for a, b in spans if a <= f < b)
+        if n > 7:
+            raise CaseError('%d commands wait at frame %d: more than the command table holds'
+                            % (n, f))
 
 
 def line_down_program(sc, groups, tx_plan, events):
@@ -339,6 +391,9 @@ def build(sc, rx_rings, tx_timelines, events):
         events.append(tuple(ev[:4]) + (ev[4] if len(ev) > 4 else 0.0,))
     events.extend(clk_loss_loa(events))
     evq = EventQueueModel(1 << eq_size, events)
+    if sc.bringup:
+        evq.coal_count = sc.bringup['coal_count']
+        evq.coal_time = sc.bringup['coal_time']
 
     def pulse_us(h, f):
         return sc.phase_ns[h] / 1000.0 + 125.0 * f
@@ -408,11 +463,14 @@ def plusargs(sc, rx_plan, tx_plan, rings, eq_base, eq_size):
 
 
 def line_cost(lines):
-    """Microseconds a host spends: 0.1 per register access, 0.0125 per preload."""
+    """Microseconds a host spends: 0.1 per register access, 0.0125 per preload,
+    a poll's limit."""
     t = 0.0
     for line in lines:
         if line[:2] == 'M ':
             t += 0.0125
+        elif line[:2] == 'P ':
+            t += int(line.split()[4])          # as long as the harness waits
         elif line[:1] in 'WR':
             t += 0.1
     return t
