@@ -374,6 +374,37 @@ package mdh_pkg;
     logic [31:0]        st_word;
   } wk_done_t;
 
+  // Outstanding table slot of the master: one transaction from its start until its
+  // last response; it keeps the queued entry so that it can be issued again.
+  typedef struct packed {
+    logic                   fenced;
+    logic                   from_ev;
+    wk_kind_e               kind;
+    logic                   dir;
+    logic [ChanW-1:0]       chan;
+    logic [SvcIdxW-1:0]     svc;
+    logic [31:2]            adr;         // first beat
+    logic [BeatW-1:0]       n;           // beats (receive: pool words)
+    logic [3:0]             sel;
+    logic [31:0]            wdata;
+    logic [PoolAddrW-1:0]   pool_base;   // receive: first pool word; transmit: region base
+    logic                   reiss;       // to be issued again from its first beat
+    logic [BeatW-1:0]       acc;         // beats accepted by the slave
+    logic [BeatW-1:0]       ack;         // responses received
+    logic                   issue_done;  // no further beat will be offered
+    logic                   failed;
+    logic                   cancelled;
+    logic [BeatW-1:0]       words;       // receive: pool words consumed
+    logic                   st_found;
+    logic [31:0]            st_word;
+    logic                   hdr_pend;    // transmit: header not yet pushed
+    logic [LenW-1:0]        hdr_len;
+    logic [RegionWordW-1:0] pool_idx;    // transmit: next region index to fill
+    logic [RegionW-1:0]     pool_size;
+    logic [BeatW-1:0]       planned;     // transmit: buffer words reserved
+    logic [BeatW-1:0]       pushed;
+  } wbm_slot_t;
+
   // Transmit response buffer word.
   typedef struct packed {
     logic [ChanW-1:0]       chan;

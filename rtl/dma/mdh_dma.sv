@@ -34,6 +34,7 @@ module mdh_dma
   input  logic                      wbm_ack_i,
   input  logic                      wbm_err_i,
   input  logic                      wbm_stall_i,
+  input  logic               [15:0] bus_timeout_i,
   output logic                      init_done_o
 );
   localparam int unsigned RxStW = $bits(dma_rx_state_t);
@@ -100,6 +101,7 @@ module mdh_dma
 
   ////// Master, transmit buffer, flags //////
   mdh_wbm_if wbi ();
+  assign wbi.bus_timeout = bus_timeout_i;
 
   mdh_wbm u_wbm (
     .clk_i,

@@ -1,6 +1,7 @@
 // Wishbone B4 pipelined master of the DMA (doc/architecture.rst, mdh_wbm): a
 // 4-deep work queue and an 8-deep fenced queue (status and event writes) with
-// sequence tags, up to 4 transactions outstanding, in-order responses, ERR per beat.
+// sequence tags, up to 4 transactions outstanding, in-order responses, ERR per
+// beat, and the bus abort after an ERR that is followed by silence.
 // Widths differ by configuration: a cast needed in one is an identity in the other.
 // verilog_format: off
 `pragma diagnostic ignore="-Wuseless-cast"
@@ -27,44 +28,6 @@ module mdh_wbm
   localparam int unsigned WkDepth = 4;
   localparam int unsigned FenDepth = 8;
   localparam int unsigned OtDepth = 4;
-
-  // Outstanding table slot: one transaction from its start until its last response.
-  typedef struct packed {
-    logic                   fenced;
-    logic                   from_ev;
-    wk_kind_e               kind;
-    logic                   dir;
-    logic [ChanW-1:0]       chan;
-    logic [SvcIdxW-1:0]     svc;
-    logic [BeatW-1:0]       acc;         // beats accepted by the slave
-    logic [BeatW-1:0]       ack;         // responses received
-    logic                   issue_done;  // no further beat will be offered
-    logic                   failed;
-    logic                   cancelled;
-    logic [BeatW-1:0]       words;       // receive: pool words consumed
-    logic                   st_found;
-    logic [31:0]            st_word;
-    logic                   hdr_pend;    // transmit: header not yet pushed
-    logic [LenW-1:0]        hdr_len;
-    logic [PoolAddrW-1:0]   pool_base;
-    logic [RegionWordW-1:0] pool_idx;    // transmit: next region index to fill
-    logic [RegionW-1:0]     pool_size;
-    logic [BeatW-1:0]       planned;     // transmit: buffer words reserved
-    logic [BeatW-1:0]       pushed;
-  } ot_t;
-
-  // Issue context of the transaction whose beats are being offered.
-  typedef struct packed {
-    logic             fenced;
-    logic             from_ev;
-    wk_kind_e         kind;
-    logic             dir;
-    logic [ChanW-1:0] chan;
-    logic [31:2]      adr;
-    logic [BeatW-1:0] left;
-    logic [3:0]       sel;
-    logic [31:0]      wdata;
-  } ctx_t;
 
   ////// Work and fenced queues //////
   wk_entry_t wkq_q[WkDepth];
@@ -157,266 +120,133 @@ module mdh_wbm
     return (seq - wk_cpl) < (wk_alloc - wk_cpl);
   endfunction
 
-  ////// Outstanding table and bus state //////
-  ot_t ot_q[OtDepth];
+  ////// Outstanding table, issue and bus state //////
+  wbm_slot_t ot_q[OtDepth];
   logic [1:0] ot_head_q, ot_tail_q;
   logic [2:0] ot_cnt_q;
-  logic iss_active_q;
-  logic [1:0] iss_slot_q;
-  ctx_t ctx_q;
-  logic stb_q, we_q;
-  logic [31:2] adr_q;
-  logic [ 3:0] sel_q;
-  logic [31:0] dat_q;
-  logic [ 1:0] stb_slot_q;
-  logic [ 6:0] out_beats_q;  // accepted beats without a response
-
-  ////// Receive prefetch //////
-  logic pf_busy_q, pf_start, pf_valid, pf_tag, pf_pop;
-  logic [31:0] pf_data;
-
-  assign pf_start = (wk_cnt_q != '0) && ((wk_head.kind == WkRxData) || (wk_head.kind == WkRxSkip))
-      && !pf_busy_q && !wk_pop;
-
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      pf_busy_q <= 1'b0;
-    end else if (wk_pop) begin
-      pf_busy_q <= 1'b0;
-    end else if (pf_start) begin
-      pf_busy_q <= 1'b1;
-    end
-  end
-
-  mdh_wbm_rxpf u_rxpf (
-    .clk_i,
-    .rst_ni,
-    .start_i(pf_start),
-    .addr_i (wk_head.pool_addr),
-    .n_i    (wk_head.n),
-    .flush_i(wk_pop && pf_busy_q),
-    .pool   (rx_pool),
-    .valid_o(pf_valid),
-    .data_o (pf_data),
-    .tag_o  (pf_tag),
-    .pop_i  (pf_pop)
-  );
-
-  ////// Issue //////
-  logic beat_acc, can_load;
-  logic cand_fen, cand_valid, cand_err, cand_we, cand_beats, dir_block, start;
-  ctx_t cand_ctx, ctx;
-  logic ctx_active, ctx_err, ctx_stop;
-  logic lk_dir;
-  logic [ChanW-1:0] lk_chan;
-  logic load, load_we, iss_end, st_capture, word_take, set_cancel;
-  logic [31:0] load_dat;
-  ot_t start_slot;
-
-  assign beat_acc = stb_q && !wbm_stall_i;
-  assign can_load = !stb_q || !wbm_stall_i;
+  logic [6:0] out_beats_q;  // accepted beats without a response
+  logic cand_fen, beat_acc, abort, hold;
+  logic stb, stb_we;
+  logic [31:2] stb_adr;
+  logic [ 3:0] stb_sel;
+  logic [31:0] stb_dat;
+  logic [1:0] stb_slot, iss_slot;
+  logic start, re_start, re_valid;
+  logic [1:0] re_slot;
+  wbm_slot_t start_slot;
+  logic upd, upd_first, upd_end, upd_cancel, upd_word, upd_status;
+  logic [ 1:0] upd_slot;
+  logic [31:0] upd_st_word;
 
   // Fenced head first once its tag has completed; otherwise the work head.
   assign cand_fen = (fen_cnt_q != '0) && !(fen_head.dep_valid && tag_pending(
       fen_head.dep_tag, wk_alloc_q, wk_cpl_q, fen_alloc_q, fen_cpl_q
   ));
-  assign cand_valid = cand_fen || (wk_cnt_q != '0);
 
+  mdh_wbm_issue u_issue (
+    .clk_i,
+    .rst_ni,
+    .re_valid_i  (re_valid),
+    .re_slot_i   (re_slot),
+    .re_i        (ot_q[re_slot]),
+    .fen_valid_i (cand_fen),
+    .fen_i       (fen_head),
+    .wk_valid_i  (wk_cnt_q != '0),
+    .wk_i        (wk_head),
+    .err_bits_i  (dma.err_bits),
+    .wk_pop_o    (wk_pop),
+    .fen_pop_o   (fen_pop),
+    .full_i      (ot_cnt_q == 3'(OtDepth)),
+    .tail_i      (ot_tail_q),
+    .out_i       (out_beats_q != '0),
+    .failed_i    (ot_q[iss_slot].failed),
+    .abort_i     (abort),
+    .hold_i      (hold),
+    .start_o     (start),
+    .slot_o      (start_slot),
+    .re_start_o  (re_start),
+    .iss_slot_o  (iss_slot),
+    .upd_o       (upd),
+    .upd_slot_o  (upd_slot),
+    .upd_first_o (upd_first),
+    .upd_end_o   (upd_end),
+    .upd_cancel_o(upd_cancel),
+    .upd_word_o  (upd_word),
+    .upd_status_o(upd_status),
+    .status_o    (upd_st_word),
+    .rx_pool     (rx_pool),
+    .stall_i     (wbm_stall_i),
+    .stb_o       (stb),
+    .we_o        (stb_we),
+    .adr_o       (stb_adr),
+    .sel_o       (stb_sel),
+    .dat_o       (stb_dat),
+    .stb_slot_o  (stb_slot)
+  );
+
+  assign beat_acc = stb && !wbm_stall_i;
+
+  // Slots by age: in_tab[i] while physical slot i is in the table; pend[i] while
+  // a beat of slot i is offered; unans[i] while slot i has an accepted beat
+  // without an answer (before this clock).
+  logic [OtDepth-1:0] in_tab, pend, unans;
+  logic [1:0] pos[OtDepth];
   always_comb begin
-    cand_ctx = '0;
-    if (cand_fen) begin
-      cand_ctx.fenced  = 1'b1;
-      cand_ctx.from_ev = fen_head.from_ev;
-      cand_ctx.kind    = WkWrite;
-      cand_ctx.dir     = fen_head.dir;
-      cand_ctx.chan    = fen_head.chan;
-      cand_ctx.adr     = fen_head.addr;
-      cand_ctx.left    = BeatW'(1);
-      cand_ctx.sel     = fen_head.sel;
-      cand_ctx.wdata   = fen_head.data;
-    end else begin
-      cand_ctx.kind  = wk_head.kind;
-      cand_ctx.dir   = wk_head.dir;
-      cand_ctx.chan  = wk_head.chan;
-      cand_ctx.adr   = wk_head.addr;
-      cand_ctx.left  = wk_head.n;
-      cand_ctx.sel   = wk_head.sel;
-      cand_ctx.wdata = wk_head.wdata;
+    for (int i = 0; i < OtDepth; i++) begin
+      pos[i]    = 2'(i) - ot_head_q;
+      in_tab[i] = 3'(pos[i]) < ot_cnt_q;
+      pend[i]   = stb && (stb_slot == 2'(i));
+      unans[i]  = in_tab[i] && (ot_q[i].acc != ot_q[i].ack);
     end
   end
 
-  assign cand_we = (cand_ctx.kind != WkDesc) && (cand_ctx.kind != WkTxData);
-  assign cand_beats = cand_ctx.kind != WkRxSkip;
-
-  // One error-bit lookup: the issuing transaction's channel, or the candidate's.
-  assign lk_dir = iss_active_q ? ctx_q.dir : cand_ctx.dir;
-  assign lk_chan = iss_active_q ? ctx_q.chan : cand_ctx.chan;
-  assign cand_err = !cand_ctx.from_ev && dma.err_bits[lk_dir][lk_chan];
-  assign ctx_err = !ctx_q.from_ev && dma.err_bits[lk_dir][lk_chan];
-
-  // WE changes only once every response of the other direction is in.
-  assign dir_block = cand_beats && !cand_err && (stb_q || (out_beats_q != '0)) && (we_q != cand_we);
-  assign start = !iss_active_q && cand_valid && (ot_cnt_q != 3'(OtDepth)) && !dir_block;
-
-  assign ctx_active = iss_active_q || (start && !cand_err);
-  assign ctx = iss_active_q ? ctx_q : cand_ctx;
-  assign ctx_stop = iss_active_q && (ctx_err || ot_q[iss_slot_q].failed);
-
-  // Offer the next beat of the context, or read words out of the prefetch.
+  // The oldest slot waiting to be issued again.
   always_comb begin
-    load       = 1'b0;
-    load_we    = 1'b1;
-    load_dat   = ctx.wdata;
-    iss_end    = 1'b0;
-    st_capture = 1'b0;
-    word_take  = 1'b0;
-    pf_pop     = 1'b0;
-    set_cancel = 1'b0;
-    if (start && cand_err) begin
-      iss_end    = 1'b1;
-      set_cancel = 1'b1;
-    end else if (ctx_active) begin
-      if (ctx_stop) begin
-        iss_end    = 1'b1;
-        set_cancel = ctx_err && !ot_q[iss_slot_q].failed;
-      end else if (ctx.left == '0) begin
-        iss_end = 1'b1;
-      end else begin
-        case (ctx.kind)
-          WkRxData: begin
-            if (can_load && pf_valid) begin
-              pf_pop = 1'b1;
-              if (pf_tag) begin
-                st_capture = 1'b1;
-                iss_end    = 1'b1;
-              end else begin
-                load      = 1'b1;
-                load_dat  = pf_data;
-                word_take = 1'b1;
-                iss_end   = ctx.left == BeatW'(1);
-              end
-            end
-          end
-          WkRxSkip: begin
-            if (pf_valid) begin
-              pf_pop = 1'b1;
-              if (pf_tag) begin
-                st_capture = 1'b1;
-                iss_end    = 1'b1;
-              end else begin
-                word_take = 1'b1;
-                iss_end   = ctx.left == BeatW'(1);
-              end
-            end
-          end
-          WkDesc, WkTxData: begin
-            if (can_load) begin
-              load    = 1'b1;
-              load_we = 1'b0;
-              iss_end = ctx.left == BeatW'(1);
-            end
-          end
-          default: begin  // WkWrite and fenced writes: one beat
-            if (can_load) begin
-              load    = 1'b1;
-              iss_end = 1'b1;
-            end
-          end
-        endcase
+    re_slot  = ot_head_q;
+    re_valid = 1'b0;
+    for (int p = OtDepth - 1; p >= 0; p--) begin
+      if ((3'(p) < ot_cnt_q) && ot_q[(ot_head_q+2'(p))].reiss) begin
+        re_slot  = ot_head_q + 2'(p);
+        re_valid = 1'b1;
       end
-    end
-  end
-
-  // The slot of the starting transaction.
-  always_comb begin
-    start_slot            = '0;
-    start_slot.fenced     = cand_ctx.fenced;
-    start_slot.from_ev    = cand_ctx.from_ev;
-    start_slot.kind       = cand_ctx.kind;
-    start_slot.dir        = cand_ctx.dir;
-    start_slot.chan       = cand_ctx.chan;
-    start_slot.svc        = cand_fen ? '0 : wk_head.svc;
-    start_slot.cancelled  = cand_err;
-    start_slot.issue_done = cand_err;
-    if (!cand_fen && (wk_head.kind == WkTxData)) begin
-      start_slot.hdr_pend  = wk_head.hdr;
-      start_slot.hdr_len   = wk_head.hdr_len;
-      start_slot.pool_base = wk_head.pool_addr;
-      start_slot.pool_idx  = wk_head.pool_idx;
-      start_slot.pool_size = wk_head.pool_size;
-      start_slot.planned   = wk_head.n + BeatW'(wk_head.hdr);
-    end
-  end
-
-  logic [1:0] cur_slot;
-  assign cur_slot = iss_active_q ? iss_slot_q : ot_tail_q;
-  assign wk_pop   = iss_end && !ctx.fenced;
-  assign fen_pop  = iss_end && ctx.fenced;
-
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      iss_active_q <= 1'b0;
-      stb_q        <= 1'b0;
-      we_q         <= 1'b0;
-    end else begin
-      iss_active_q <= ctx_active && !iss_end;
-      if (load) begin
-        stb_q <= 1'b1;
-        we_q  <= load_we;
-      end else if (beat_acc) begin
-        stb_q <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (start) begin
-      iss_slot_q <= ot_tail_q;
-    end
-    if (ctx_active) begin
-      ctx_q <= ctx;
-      if (load || word_take) begin
-        ctx_q.left <= ctx.left - BeatW'(1);
-      end
-      if (load) begin
-        // Descriptors are read OWN word first, then the address word: software
-        // writes the address before OWN, so a set OWN means the address is new.
-        ctx_q.adr <= (ctx.kind == WkDesc) ? ctx.adr - 30'd1 : ctx.adr + 30'd1;
-      end
-    end
-    if (load) begin
-      adr_q      <= ctx.adr;
-      sel_q      <= load_we ? ctx.sel : 4'hF;
-      dat_q      <= load_dat;
-      stb_slot_q <= cur_slot;
     end
   end
 
   ////// Responses //////
   logic rsp;
-  logic [1:0] rsp_slot;
-  logic rsp_hit;
+  logic [1:0] rsp_slot, old_slot;
+  logic rsp_hit, old_hit, rsp_acc_now, rsp_last;
   // Slot copies for the response and retire paths; each uses the fields it needs.
   /* verilator lint_off UNUSEDSIGNAL */
-  ot_t rsp_ot;
+  wbm_slot_t rsp_ot;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [RegionWordW-1:0] idx_hdr, idx_dat, idx_nxt;
 
-  assign rsp = wbm_ack_i || wbm_err_i;
+  // Answers while CYC is low belong to an abandoned cycle.
+  assign rsp = (wbm_ack_i || wbm_err_i) && wbm_cyc_o;
 
-  // In order: the oldest slot with a beat accepted and not yet answered.
+  // In order: the oldest slot with a beat accepted and not yet answered, else
+  // the beat accepted in this clock (a slave may answer it in the same clock).
+  // Only the hit depends on STALL; the slot comes from registers.
   always_comb begin
-    rsp_slot = ot_head_q;
-    rsp_hit  = 1'b0;
-    for (int i = OtDepth - 1; i >= 0; i--) begin
-      if ((3'(i) < ot_cnt_q) && (ot_q[(ot_head_q+2'(i))].acc != ot_q[(ot_head_q+2'(i))].ack)) begin
-        rsp_slot = (ot_head_q + 2'(i));
-        rsp_hit  = 1'b1;
+    old_slot = ot_head_q;
+    old_hit  = 1'b0;
+    for (int p = OtDepth - 1; p >= 0; p--) begin
+      if (unans[(ot_head_q+2'(p))]) begin
+        old_slot = ot_head_q + 2'(p);
+        old_hit  = 1'b1;
       end
     end
   end
 
+  assign rsp_slot = old_hit ? old_slot : stb_slot;
+  assign rsp_hit = old_hit || beat_acc;
+
   assign rsp_ot = ot_q[rsp_slot];
+  // The answer ends its burst: no beat of the slot left to offer or to answer.
+  assign rsp_acc_now = beat_acc && pend[rsp_slot];
+  assign rsp_last = rsp_ot.issue_done && !(pend[rsp_slot] && !beat_acc) &&
+      (rsp_ot.ack + BeatW'(1) == rsp_ot.acc + BeatW'(rsp_acc_now));
 
   function automatic logic [RegionWordW-1:0] idx_inc(logic [RegionWordW-1:0] idx,
                                                      logic [RegionW-1:0] size);
@@ -427,6 +257,55 @@ module mdh_wbm
   assign idx_dat = rsp_ot.hdr_pend ? idx_inc(idx_hdr, rsp_ot.pool_size) : idx_hdr;
   assign idx_nxt = idx_inc(idx_dat, rsp_ot.pool_size);
 
+  ////// Bus timeout after an ERR, and the abort //////
+  // After an ERR the other answers are collected with CYC high. If none comes
+  // for BUS_TIMEOUT clocks while beats are outstanding, the cycle ends: CYC low
+  // two clocks, every outstanding beat abandoned. Then the slots older than the
+  // oldest unanswered one (rsp_slot) are complete; rsp_slot fails if it got ERR
+  // or some of its answers (a slave that stopped mid-burst); it and every
+  // younger slot with a beat, or not yet ended, is issued again from its first
+  // beat, in table order.
+  logic to_arm_q, hold_q, ab_fail, ab_newfail;
+  logic [15:0] to_cnt_q;
+  logic [6:0] out_next;
+  logic [OtDepth-1:0] ab_reset;
+
+  assign out_next = out_beats_q + 7'(beat_acc) - 7'(rsp);
+  // to_cnt_q counts the silent clocks before this one: this is the BUS_TIMEOUT-th.
+  assign abort = to_arm_q && (dma.bus_timeout != '0) && (to_cnt_q >= dma.bus_timeout - 16'd1) &&
+      !rsp && (out_beats_q != '0);
+  assign hold = hold_q;  // the issuer loads again one clock later: CYC is low two clocks
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      to_arm_q <= 1'b0;
+      to_cnt_q <= '0;
+      hold_q   <= 1'b0;
+    end else begin
+      // Armed from an ERR until the cycle ends; counts silent clocks with beats outstanding.
+      to_arm_q <= !abort && wbm_cyc_o && (to_arm_q || (rsp && wbm_err_i));
+      to_cnt_q <= (abort || rsp || !to_arm_q || (out_beats_q == '0)) ? '0 :
+          to_cnt_q + 16'(to_cnt_q != '1);
+      hold_q <= abort;
+    end
+  end
+
+  assign ab_fail = rsp_hit && (rsp_ot.failed || (rsp_ot.ack != '0));
+  assign ab_newfail = abort && rsp_hit && !rsp_ot.failed && (rsp_ot.ack != '0);
+
+  always_comb begin
+    for (int i = 0; i < OtDepth; i++) begin
+      // A younger slot that ended without a beat (cancelled, a skip pass) is complete.
+      if (2'(i) == rsp_slot) begin
+        ab_reset[i] = rsp_hit && !ab_fail;
+      end else begin
+        ab_reset[i] = in_tab[i] && (pos[i] > pos[rsp_slot]) &&
+            !(ot_q[i].issue_done && (ot_q[i].acc == '0) && !pend[i]);
+      end
+    end
+  end
+
+  ////// Results to the DMA //////
   logic txb_push;
   assign txb_push = rsp && wbm_ack_i && rsp_hit && (rsp_ot.kind == WkTxData) && !rsp_ot.fenced
       && !rsp_ot.failed;
@@ -452,14 +331,17 @@ module mdh_wbm
   assign dma.desc_idx = !rsp_ot.ack[0];  // word 1 first
   assign dma.desc_data = wbm_dat_i;
 
-  assign dma.err_set = rsp && wbm_err_i && rsp_hit && !rsp_ot.from_ev;
+  // An ERR, or an abort that fails a slot without one, sets the error bit.
+  logic slot_fails;
+  assign slot_fails = (rsp && wbm_err_i && rsp_hit) || ab_newfail;
+  assign dma.err_set = slot_fails && !rsp_ot.from_ev;
   assign dma.err_set_dir = rsp_ot.dir;
   assign dma.err_set_chan = rsp_ot.chan;
 
   ////// Retire //////
   logic ferr_full, retire;
   /* verilator lint_off UNUSEDSIGNAL */
-  ot_t head_ot;
+  wbm_slot_t head_ot;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [1:0] ferr_cnt_q, ferr_rd_q, ferr_wr_q;
   logic ferr_dir_q[4];
@@ -468,9 +350,10 @@ module mdh_wbm
 
   assign head_ot = ot_q[ot_head_q];
   assign ferr_full = ferr_cnt_q == 2'd3;
+  // The counters hold the beats accepted and answered before this clock, so a
+  // beat still offered (or taken now) keeps the slot; it retires a clock later.
   assign retire = (ot_cnt_q != '0) && head_ot.issue_done && (head_ot.acc == head_ot.ack) &&
-      !(stb_q && (stb_slot_q == ot_head_q)) &&
-      !(head_ot.fenced && !head_ot.from_ev && head_ot.failed && ferr_full);
+      !pend[ot_head_q] && !(head_ot.fenced && !head_ot.from_ev && head_ot.failed && ferr_full);
 
   assign dma.done_valid = retire && !head_ot.fenced;
   assign dma.done = '{
@@ -483,13 +366,11 @@ module mdh_wbm
           st_word: head_ot.st_word
       };
   // Transmit words are committed by the last response of their burst (or at
-  // retire after a cancel) and discarded by an ERR, which finds only the
-  // failing burst's words open.
-  assign dma.txb_commit = (txb_push && rsp_ot.issue_done && (rsp_ot.ack + BeatW'(1) == rsp_ot.acc)
-      && !(stb_q && (stb_slot_q == rsp_slot))) ||
+  // retire after a cancel) and discarded when their burst fails, which finds
+  // only the failing burst's words open.
+  assign dma.txb_commit = (txb_push && rsp_last) ||
       (retire && !head_ot.fenced && (head_ot.kind == WkTxData));
-  assign dma.txb_discard = rsp && wbm_err_i && rsp_hit && !rsp_ot.fenced &&
-      (rsp_ot.kind == WkTxData);
+  assign dma.txb_discard = slot_fails && !rsp_ot.fenced && (rsp_ot.kind == WkTxData);
   assign dma.txb_unres = (retire && !head_ot.fenced && (head_ot.kind == WkTxData)) ?
       head_ot.planned - head_ot.pushed : '0;
 
@@ -548,7 +429,7 @@ module mdh_wbm
         end
       end
       ot_cnt_q    <= ot_cnt_q + 3'(start) - 3'(retire);
-      out_beats_q <= out_beats_q + 7'(beat_acc) - 7'(rsp);
+      out_beats_q <= abort ? '0 : out_next;
     end
   end
 
@@ -556,24 +437,26 @@ module mdh_wbm
     if (start) begin
       ot_q[ot_tail_q] <= start_slot;
     end
-    if (ctx_active || (start && cand_err)) begin
-      if (iss_end) begin
-        ot_q[cur_slot].issue_done <= 1'b1;
+    if (re_start) begin
+      ot_q[re_slot].reiss <= 1'b0;
+    end
+    if (upd) begin
+      if (upd_end) begin
+        ot_q[upd_slot].issue_done <= 1'b1;
       end
-      if (set_cancel) begin
-        ot_q[cur_slot].cancelled <= 1'b1;
+      if (upd_cancel) begin
+        ot_q[upd_slot].cancelled <= 1'b1;
       end
-      if (word_take) begin
-        ot_q[cur_slot].words <= (iss_active_q ? ot_q[cur_slot].words : '0) + BeatW'(1);
+      if (upd_word) begin
+        ot_q[upd_slot].words <= (upd_first ? '0 : ot_q[upd_slot].words) + BeatW'(1);
       end
-      if (st_capture) begin
-        ot_q[cur_slot].st_found <= 1'b1;
-        ot_q[cur_slot].st_word  <= pf_data;
-        ot_q[cur_slot].words    <= (iss_active_q ? ot_q[cur_slot].words : '0) + BeatW'(1);
+      if (upd_status) begin
+        ot_q[upd_slot].st_found <= 1'b1;
+        ot_q[upd_slot].st_word  <= upd_st_word;
       end
     end
     if (beat_acc) begin
-      ot_q[stb_slot_q].acc <= ot_q[stb_slot_q].acc + BeatW'(1);
+      ot_q[stb_slot].acc <= ot_q[stb_slot].acc + BeatW'(1);
     end
     if (rsp && rsp_hit) begin
       ot_q[rsp_slot].ack <= rsp_ot.ack + BeatW'(1);
@@ -586,12 +469,31 @@ module mdh_wbm
         ot_q[rsp_slot].pushed   <= rsp_ot.pushed + BeatW'(1) + BeatW'(rsp_ot.hdr_pend);
       end
     end
+    // Abort: last, so that it overrides a beat taken in this clock.
+    if (abort) begin
+      for (int i = 0; i < OtDepth; i++) begin
+        if (ab_reset[i]) begin
+          ot_q[i].reiss      <= 1'b1;
+          ot_q[i].acc        <= '0;
+          ot_q[i].ack        <= '0;
+          ot_q[i].issue_done <= 1'b0;
+          ot_q[i].cancelled  <= 1'b0;
+          ot_q[i].words      <= '0;
+          ot_q[i].st_found   <= 1'b0;
+        end
+      end
+      if (ab_fail) begin
+        ot_q[rsp_slot].failed     <= 1'b1;
+        ot_q[rsp_slot].issue_done <= 1'b1;
+        ot_q[rsp_slot].acc        <= rsp_ot.ack;
+      end
+    end
   end
 
   ////// Quiesce query: anything of this channel queued or outstanding //////
+  // The transaction being issued has its slot, so the table covers it.
   always_comb begin
-    dma.q_busy = iss_active_q && !ctx_q.from_ev && (ctx_q.dir == dma.q_dir) &&
-        (ctx_q.chan == dma.q_chan);
+    dma.q_busy = 1'b0;
     for (int i = 0; i < WkDepth; i++) begin
       if ((3'(i) < wk_cnt_q) && (wkq_q[(wk_rd_q+2'(i))].dir == dma.q_dir) &&
           (wkq_q[(wk_rd_q+2'(i))].chan == dma.q_chan)) begin
@@ -606,19 +508,18 @@ module mdh_wbm
       end
     end
     for (int i = 0; i < OtDepth; i++) begin
-      if ((3'(i) < ot_cnt_q) && !ot_q[(ot_head_q+2'(i))].from_ev &&
-          (ot_q[(ot_head_q+2'(i))].dir == dma.q_dir) &&
-          (ot_q[(ot_head_q+2'(i))].chan == dma.q_chan)) begin
+      if (in_tab[i] && !ot_q[i].from_ev && (ot_q[i].dir == dma.q_dir) &&
+          (ot_q[i].chan == dma.q_chan)) begin
         dma.q_busy = 1'b1;
       end
     end
   end
 
   ////// Bus outputs //////
-  assign wbm_cyc_o = stb_q || (out_beats_q != '0);
-  assign wbm_stb_o = stb_q;
-  assign wbm_we_o  = we_q;
-  assign wbm_adr_o = {adr_q, 2'b00};
-  assign wbm_dat_o = dat_q;
-  assign wbm_sel_o = sel_q;
+  assign wbm_cyc_o = stb || (out_beats_q != '0);
+  assign wbm_stb_o = stb;
+  assign wbm_we_o  = stb_we;
+  assign wbm_adr_o = {stb_adr, 2'b00};
+  assign wbm_dat_o = stb_dat;
+  assign wbm_sel_o = stb_sel;
 endmodule

@@ -45,6 +45,9 @@ interface mdh_wbm_if;
   logic                                                   txb_commit;
   logic                                                   txb_discard;
   logic       [  BeatW-1:0]                               txb_unres;
+  // BUS_TIMEOUT register: clocks of silence after an ERR before the cycle is
+  // abandoned (0 = never).
+  logic       [       15:0]                               bus_timeout;
 
   modport dma(
       output wk_valid,
@@ -77,7 +80,8 @@ interface mdh_wbm_if;
       input txb_dat,
       input txb_commit,
       input txb_discard,
-      input txb_unres
+      input txb_unres,
+      output bus_timeout
   );
   modport wbm(
       input wk_valid,
@@ -110,6 +114,7 @@ interface mdh_wbm_if;
       output txb_dat,
       output txb_commit,
       output txb_discard,
-      output txb_unres
+      output txb_unres,
+      input bus_timeout
   );
 endinterface

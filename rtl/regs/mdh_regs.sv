@@ -35,7 +35,8 @@ module mdh_regs
   input  logic                [mdh_cfg_pkg::NumHighways-1:0] clk_ok_i,
   input  logic                [mdh_cfg_pkg::NumHighways-1:0] fp_err_i,
   input  logic                [mdh_cfg_pkg::NumHighways-1:0] txf_ufl_i,
-  input  logic                                               init_done_i
+  input  logic                                               init_done_i,
+  output logic                [                        15:0] bus_timeout_o
 );
   // Window buses, in this order in every bus vector below.
   localparam int unsigned BusRxMap = 0;
@@ -384,7 +385,8 @@ module mdh_regs
     .clk_ok_i,
     .fp_err_i,
     .txf_ufl_i,
-    .init_done_i
+    .init_done_i,
+    .bus_timeout_o
   );
 
   wire unused_adr = &{1'b0, wbs_adr_i[1:0]};  // byte lanes: SEL must be 4'hF

@@ -26,7 +26,8 @@ module mdh_regs_glob
   input logic [mdh_cfg_pkg::NumHighways-1:0] clk_ok_i,
   input logic [mdh_cfg_pkg::NumHighways-1:0] fp_err_i,
   input logic [mdh_cfg_pkg::NumHighways-1:0] txf_ufl_i,
-  input logic init_done_i
+  input logic init_done_i,
+  output logic [15:0] bus_timeout_o
 );
   localparam int unsigned H = mdh_cfg_pkg::NumHighways;
   localparam logic [31:0] IdValue = 32'h4D44_4843;  // "MDHC"
@@ -38,26 +39,27 @@ module mdh_regs_glob
 
   // Word offsets of the global registers.
   typedef enum logic [5:0] {
-    RegId        = 6'h00,
-    RegVersion   = 6'h01,
-    RegCaps      = 6'h02,
-    RegCtrl      = 6'h03,
-    RegStatus    = 6'h04,
-    RegCmd       = 6'h05,
-    RegMapSwap   = 6'h06,
-    RegMapBusy   = 6'h07,
-    RegHwyStatus = 6'h08,
-    RegHwyErr    = 6'h09,
-    RegMapWrErr  = 6'h0A,
-    RegEqBase    = 6'h0C,
-    RegEqSize    = 6'h0D,
-    RegEqProd    = 6'h0E,
-    RegEqCons    = 6'h0F,
-    RegEqLost    = 6'h10,
-    RegIrqStatus = 6'h11,
-    RegIrqEnable = 6'h12,
-    RegCoalCount = 6'h13,
-    RegCoalTime  = 6'h14
+    RegId         = 6'h00,
+    RegVersion    = 6'h01,
+    RegCaps       = 6'h02,
+    RegCtrl       = 6'h03,
+    RegStatus     = 6'h04,
+    RegCmd        = 6'h05,
+    RegMapSwap    = 6'h06,
+    RegMapBusy    = 6'h07,
+    RegHwyStatus  = 6'h08,
+    RegHwyErr     = 6'h09,
+    RegMapWrErr   = 6'h0A,
+    RegEqBase     = 6'h0C,
+    RegEqSize     = 6'h0D,
+    RegEqProd     = 6'h0E,
+    RegEqCons     = 6'h0F,
+    RegEqLost     = 6'h10,
+    RegIrqStatus  = 6'h11,
+    RegIrqEnable  = 6'h12,
+    RegCoalCount  = 6'h13,
+    RegCoalTime   = 6'h14,
+    RegBusTimeout = 6'h15
   } reg_word_e;
 
   logic enable_q;
@@ -70,10 +72,11 @@ module mdh_regs_glob
   logic [ 3:0] irq_enable_q;
   logic [15:0] coal_count_q;
   logic [15:0] coal_time_q;
+  logic [15:0] bus_timeout_q;
 
   // Write strobes, one per writable register.
   logic wr_ctrl, wr_cmd, wr_swap, wr_hwy_err, wr_eq_base, wr_eq_size, wr_eq_cons, wr_irq_status;
-  logic wr_irq_enable, wr_coal_count, wr_coal_time;
+  logic wr_irq_enable, wr_coal_count, wr_coal_time, wr_bus_timeout;
   logic cmd_ok, cmd_push, cmd_empty;
   cmd_t cmd_wr;
 
@@ -145,41 +148,44 @@ module mdh_regs_glob
       RegIrqEnable: rdata_o = {28'b0, irq_enable_q};
       RegCoalCount: rdata_o = {16'b0, coal_count_q};
       RegCoalTime: rdata_o = {16'b0, coal_time_q};
+      RegBusTimeout: rdata_o = {16'b0, bus_timeout_q};
       default: err_o = 1'b1;  // unmapped
     endcase
   end
 
   always_comb begin
     logic wr;
-    wr            = acc_i && we_i;
-    wr_ctrl       = wr && (word_i == RegCtrl);
-    wr_cmd        = wr && (word_i == RegCmd);
-    wr_swap       = wr && (word_i == RegMapSwap);
-    wr_hwy_err    = wr && (word_i == RegHwyErr);
-    wr_eq_base    = wr && (word_i == RegEqBase);
-    wr_eq_size    = wr && (word_i == RegEqSize);
-    wr_eq_cons    = wr && (word_i == RegEqCons);
-    wr_irq_status = wr && (word_i == RegIrqStatus);
-    wr_irq_enable = wr && (word_i == RegIrqEnable);
-    wr_coal_count = wr && (word_i == RegCoalCount);
-    wr_coal_time  = wr && (word_i == RegCoalTime);
+    wr             = acc_i && we_i;
+    wr_ctrl        = wr && (word_i == RegCtrl);
+    wr_cmd         = wr && (word_i == RegCmd);
+    wr_swap        = wr && (word_i == RegMapSwap);
+    wr_hwy_err     = wr && (word_i == RegHwyErr);
+    wr_eq_base     = wr && (word_i == RegEqBase);
+    wr_eq_size     = wr && (word_i == RegEqSize);
+    wr_eq_cons     = wr && (word_i == RegEqCons);
+    wr_irq_status  = wr && (word_i == RegIrqStatus);
+    wr_irq_enable  = wr && (word_i == RegIrqEnable);
+    wr_coal_count  = wr && (word_i == RegCoalCount);
+    wr_coal_time   = wr && (word_i == RegCoalTime);
+    wr_bus_timeout = wr && (word_i == RegBusTimeout);
   end
 
   ////// Registers //////
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      enable_q     <= 1'b0;
-      rx_swap_q    <= '0;
-      tx_swap_q    <= '0;
-      fp_err_q     <= '0;
-      txf_ufl_q    <= '0;
-      map_wr_err_q <= '0;
-      eq_base_q    <= '0;
-      eq_size_q    <= 4'd4;  // smallest supported queue
-      eq_cons_q    <= '0;
-      irq_enable_q <= '0;
-      coal_count_q <= '0;
-      coal_time_q  <= '0;
+      enable_q      <= 1'b0;
+      rx_swap_q     <= '0;
+      tx_swap_q     <= '0;
+      fp_err_q      <= '0;
+      txf_ufl_q     <= '0;
+      map_wr_err_q  <= '0;
+      eq_base_q     <= '0;
+      eq_size_q     <= 4'd4;  // smallest supported queue
+      eq_cons_q     <= '0;
+      irq_enable_q  <= '0;
+      coal_count_q  <= '0;
+      coal_time_q   <= '0;
+      bus_timeout_q <= 16'd64;
     end else begin
       if (wr_ctrl) begin
         enable_q <= wdata_i[0];
@@ -210,12 +216,16 @@ module mdh_regs_glob
       if (wr_coal_time) begin
         coal_time_q <= wdata_i[15:0];
       end
+      if (wr_bus_timeout) begin
+        bus_timeout_q <= wdata_i[15:0];
+      end
     end
   end
 
   assign enable_o       = enable_q;
   assign rx_swap_req_o  = rx_swap_q;
   assign tx_swap_req_o  = tx_swap_q;
+  assign bus_timeout_o  = bus_timeout_q;
 
   ////// Event-queue registers (evq keeps the indices and status) //////
   // Strobes are combinational so the event unit updates on the same edge as these flops.

@@ -89,6 +89,7 @@ module mdh_top
   logic init_done_rx_map, init_done_tx_map, init_done_rx, init_done_tx;
   logic init_done_buf, init_done_dma;
   logic init_done;
+  logic [15:0] bus_timeout;
 
   assign init_done = init_done_rx_map && init_done_tx_map && init_done_rx && init_done_tx
       && init_done_buf && init_done_dma;
@@ -194,20 +195,20 @@ module mdh_top
   ////// DMA and Wishbone master //////
   mdh_dma u_dma (
     .clk_i,
-    .rst_ni      (rst_n),
-    .rx_svc      (rx_svc),
-    .tx_svc      (tx_svc),
-    .rx_pool     (rx_pool_rd),
-    .tx_pool     (tx_pool_wr),
-    .rx_wp_mirror(rx_wp_mirror),
-    .rx_rp_mirror(rx_rp_mirror),
-    .tx_wp_mirror(tx_wp_mirror),
-    .tx_rp_mirror(tx_rp_mirror),
-    .cfg         (dma_bus),
-    .cmd         (dma_cmd),
-    .cmd_done    (dma_cmd_done),
-    .ev          (ev_dma),
-    .ev_wr       (ev_wr),
+    .rst_ni       (rst_n),
+    .rx_svc       (rx_svc),
+    .tx_svc       (tx_svc),
+    .rx_pool      (rx_pool_rd),
+    .tx_pool      (tx_pool_wr),
+    .rx_wp_mirror (rx_wp_mirror),
+    .rx_rp_mirror (rx_rp_mirror),
+    .tx_wp_mirror (tx_wp_mirror),
+    .tx_rp_mirror (tx_rp_mirror),
+    .cfg          (dma_bus),
+    .cmd          (dma_cmd),
+    .cmd_done     (dma_cmd_done),
+    .ev           (ev_dma),
+    .ev_wr        (ev_wr),
     .wbm_cyc_o,
     .wbm_stb_o,
     .wbm_we_o,
@@ -218,7 +219,8 @@ module mdh_top
     .wbm_ack_i,
     .wbm_err_i,
     .wbm_stall_i,
-    .init_done_o (init_done_dma)
+    .bus_timeout_i(bus_timeout),
+    .init_done_o  (init_done_dma)
   );
 
   ////// Registers, commands, events //////
@@ -251,7 +253,8 @@ module mdh_top
     .clk_ok_i     (hwy_clk_ok),
     .fp_err_i     (hwy_fp_err),
     .txf_ufl_i    (hwy_txf_ufl),
-    .init_done_i  (init_done)
+    .init_done_i  (init_done),
+    .bus_timeout_o(bus_timeout)
   );
 
   mdh_cmd u_cmd (

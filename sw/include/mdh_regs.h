@@ -131,6 +131,10 @@
 #define MDH_COAL_TIME_SHIFT      0
 #define MDH_COAL_TIME_MASK       0x0000FFFFu
 
+#define MDH_BUS_TIMEOUT          0x054u /* RW, clocks, 0 = never; reset 64 */
+#define MDH_BUS_TIMEOUT_SHIFT    0
+#define MDH_BUS_TIMEOUT_MASK     0x0000FFFFu
+
 /* ---- Map entry ---- */
 #define MDH_MAP_CHAN_SHIFT       0
 #define MDH_MAP_CHAN_MASK        0x000003FFu
