@@ -73,6 +73,7 @@ module mdh_bufdma_wrap
   input  logic                          wbm_ack_i,
   input  logic                          wbm_err_i,
   input  logic                          wbm_stall_i,
+  input  logic          [         15:0] bus_timeout_i,
   output logic                          init_done_o
 );
   mdh_poolwr_if rx_pool_wr ();
@@ -192,6 +193,7 @@ module mdh_bufdma_wrap
     .wbm_ack_i,
     .wbm_err_i,
     .wbm_stall_i,
+    .bus_timeout_i,
     .init_done_o (init_done_dma)
   );
 endmodule

@@ -23,6 +23,7 @@ rtl/dma/mdh_dma_rx_done.sv
 rtl/dma/mdh_dma_tx_plan.sv
 rtl/dma/mdh_dma_tx_done.sv
 rtl/dma/mdh_wbm_rxpf.sv
+rtl/dma/mdh_wbm_issue.sv
 rtl/dma/mdh_wbm.sv
 rtl/dma/mdh_dma.sv
 dv/unit/dma/tb_mdh_dma.sv

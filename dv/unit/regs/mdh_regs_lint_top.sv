@@ -109,7 +109,8 @@ module mdh_regs_lint_top
   input logic [mdh_cfg_pkg::NumHighways-1:0] clk_ok_i,
   input logic [mdh_cfg_pkg::NumHighways-1:0] fp_err_i,
   input logic [mdh_cfg_pkg::NumHighways-1:0] txf_ufl_i,
-  input logic init_done_i
+  input logic init_done_i,
+  output logic [15:0] bus_timeout_o
 );
   mdh_regbus_if rx_map_bus ();
   mdh_regbus_if tx_map_bus ();
@@ -245,7 +246,8 @@ module mdh_regs_lint_top
     .clk_ok_i,
     .fp_err_i,
     .txf_ufl_i,
-    .init_done_i
+    .init_done_i,
+    .bus_timeout_o
   );
   mdh_cmd u_cmd (
     .clk_i,

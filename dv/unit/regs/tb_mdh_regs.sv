@@ -75,7 +75,8 @@ module tb_mdh_regs;
     .clk_ok_i     (clk_ok),
     .fp_err_i     (fp_err),
     .txf_ufl_i    (txf_ufl),
-    .init_done_i  (init_done)
+    .init_done_i  (init_done),
+    .bus_timeout_o()
   );
 
   mdh_cmd u_cmd (
@@ -744,7 +745,7 @@ module tb_mdh_regs;
   bit m_enable;
   bit [29:0] m_base;
   bit [3:0] m_size;
-  bit [15:0] m_cons, m_cc, m_ct;
+  bit [15:0] m_cons, m_cc, m_ct, m_bt;
   bit [3:0] m_irq_en;
   int m_map_wr_err, m_swap_rx[H], m_swap_tx[H];
   bit [31:0] wref[int];
@@ -837,6 +838,10 @@ module tb_mdh_regs;
         if (we) m_ct = d[15:0];
         rdat = 32'(m_ct);
       end
+      'h15: begin
+        if (we) m_bt = d[15:0];
+        rdat = 32'(m_bt);
+      end
       default: err = 1;
     endcase
     if (we) rdat = 0;
@@ -892,6 +897,7 @@ module tb_mdh_regs;
     m_irq_en = 0;
     m_cc = 0;
     m_ct = 0;
+    m_bt = 16'd64;
     for (int i = 0; i < n; i++) begin
       bit we;
       bit [19:0] adr;
