@@ -135,8 +135,10 @@ module mdh_wbm
   logic [1:0] re_slot;
   wbm_slot_t start_slot;
   logic upd, upd_first, upd_end, upd_cancel, upd_word, upd_status;
-  logic [ 1:0] upd_slot;
+  logic [1:0] upd_slot;
   logic [31:0] upd_st_word;
+
+  logic fen_dep_fail;  // the fenced head is an event whose fence failed
 
   // Fenced head first once its tag has completed; otherwise the work head.
   assign cand_fen = (fen_cnt_q != '0) && !(fen_head.dep_valid && tag_pending(
@@ -146,42 +148,43 @@ module mdh_wbm
   mdh_wbm_issue u_issue (
     .clk_i,
     .rst_ni,
-    .re_valid_i  (re_valid),
-    .re_slot_i   (re_slot),
-    .re_i        (ot_q[re_slot]),
-    .fen_valid_i (cand_fen),
-    .fen_i       (fen_head),
-    .wk_valid_i  (wk_cnt_q != '0),
-    .wk_i        (wk_head),
-    .err_bits_i  (dma.err_bits),
-    .wk_pop_o    (wk_pop),
-    .fen_pop_o   (fen_pop),
-    .full_i      (ot_cnt_q == 3'(OtDepth)),
-    .tail_i      (ot_tail_q),
-    .out_i       (out_beats_q != '0),
-    .failed_i    (ot_q[iss_slot].failed),
-    .abort_i     (abort),
-    .hold_i      (hold),
-    .start_o     (start),
-    .slot_o      (start_slot),
-    .re_start_o  (re_start),
-    .iss_slot_o  (iss_slot),
-    .upd_o       (upd),
-    .upd_slot_o  (upd_slot),
-    .upd_first_o (upd_first),
-    .upd_end_o   (upd_end),
-    .upd_cancel_o(upd_cancel),
-    .upd_word_o  (upd_word),
-    .upd_status_o(upd_status),
-    .status_o    (upd_st_word),
-    .rx_pool     (rx_pool),
-    .stall_i     (wbm_stall_i),
-    .stb_o       (stb),
-    .we_o        (stb_we),
-    .adr_o       (stb_adr),
-    .sel_o       (stb_sel),
-    .dat_o       (stb_dat),
-    .stb_slot_o  (stb_slot)
+    .re_valid_i    (re_valid),
+    .re_slot_i     (re_slot),
+    .re_i          (ot_q[re_slot]),
+    .fen_valid_i   (cand_fen),
+    .fen_i         (fen_head),
+    .wk_valid_i    (wk_cnt_q != '0),
+    .wk_i          (wk_head),
+    .err_bits_i    (dma.err_bits),
+    .fen_dep_fail_i(fen_dep_fail),
+    .wk_pop_o      (wk_pop),
+    .fen_pop_o     (fen_pop),
+    .full_i        (ot_cnt_q == 3'(OtDepth)),
+    .tail_i        (ot_tail_q),
+    .out_i         (out_beats_q != '0),
+    .failed_i      (ot_q[iss_slot].failed),
+    .abort_i       (abort),
+    .hold_i        (hold),
+    .start_o       (start),
+    .slot_o        (start_slot),
+    .re_start_o    (re_start),
+    .iss_slot_o    (iss_slot),
+    .upd_o         (upd),
+    .upd_slot_o    (upd_slot),
+    .upd_first_o   (upd_first),
+    .upd_end_o     (upd_end),
+    .upd_cancel_o  (upd_cancel),
+    .upd_word_o    (upd_word),
+    .upd_status_o  (upd_status),
+    .status_o      (upd_st_word),
+    .rx_pool       (rx_pool),
+    .stall_i       (wbm_stall_i),
+    .stb_o         (stb),
+    .we_o          (stb_we),
+    .adr_o         (stb_adr),
+    .sel_o         (stb_sel),
+    .dat_o         (stb_dat),
+    .stb_slot_o    (stb_slot)
   );
 
   assign beat_acc = stb && !wbm_stall_i;
@@ -375,7 +378,7 @@ module mdh_wbm
       head_ot.planned - head_ot.pushed : '0;
 
   assign ev_wr.done_valid = retire && head_ot.fenced && head_ot.from_ev;
-  assign ev_wr.done_err = head_ot.failed;
+  assign ev_wr.done_err = head_ot.failed || head_ot.cancelled;
 
   // DMA fenced writes that got ERR, for BUS_ERR(kind 2).
   assign ferr_push = retire && head_ot.fenced && !head_ot.from_ev && head_ot.failed;
@@ -404,6 +407,23 @@ module mdh_wbm
     if (ferr_push) begin
       ferr_dir_q[ferr_wr_q]  <= head_ot.dir;
       ferr_chan_q[ferr_wr_q] <= head_ot.chan;
+    end
+  end
+
+  // Tags whose transaction failed or was cancelled, per space, written at retire
+  // (tags complete in order); an event fenced on one of them is not written.
+  logic [1:0][(2**SeqW)-1:0] tag_fail_q;
+  logic [SeqW-1:0] cpl_seq;
+
+  assign cpl_seq = head_ot.fenced ? fen_cpl_q : wk_cpl_q;
+  assign fen_dep_fail = fen_head.from_ev && fen_head.dep_valid &&
+      tag_fail_q[fen_head.dep_tag[TagW-1]][fen_head.dep_tag[SeqW-1:0]];
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      tag_fail_q <= '0;
+    end else if (retire) begin
+      tag_fail_q[head_ot.fenced][cpl_seq] <= head_ot.failed || head_ot.cancelled;
     end
   end
 

@@ -24,6 +24,7 @@ module mdh_wbm_issue
   input logic wk_valid_i,
   input wk_entry_t wk_i,
   input logic [1:0][NumChannels-1:0] err_bits_i,
+  input logic fen_dep_fail_i,  // the fenced head is an event whose fence failed
   output logic wk_pop_o,
   output logic fen_pop_o,
   // Outstanding table.
@@ -133,7 +134,9 @@ module mdh_wbm_issue
   // One error-bit lookup: the issuing transaction's channel, or the candidate's.
   assign lk_dir = iss_active_q ? ctx_q.dir : cand_ctx.dir;
   assign lk_chan = iss_active_q ? ctx_q.chan : cand_ctx.chan;
-  assign cand_err = !cand_ctx.from_ev && err_bits_i[lk_dir][lk_chan];
+  // An event fenced on a write that failed is not written (a hole, as an ERR).
+  assign cand_err = (!cand_ctx.from_ev && err_bits_i[lk_dir][lk_chan]) ||
+      (!re_valid_i && fen_valid_i && fen_dep_fail_i);
   assign ctx_err = !ctx_q.from_ev && err_bits_i[lk_dir][lk_chan];
 
   // WE changes only once every response of the other direction is in. A
