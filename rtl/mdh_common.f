@@ -16,6 +16,7 @@ rtl/cdc/mdh_rst_sync.sv
 rtl/cdc/mdh_afifo.sv
 rtl/lib/mdh_rr_arb.sv
 rtl/lib/mdh_fifo.sv
+rtl/lib/mdh_fifo_w2.sv
 rtl/lib/mdh_sweep.sv
 rtl/rx/mdh_rx_issue.sv
 rtl/rx/mdh_rx_scan.sv

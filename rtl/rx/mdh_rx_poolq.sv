@@ -18,8 +18,6 @@ module mdh_rx_poolq
   output logic [CntW-1:0] count_o,
   mdh_poolwr_if.src pool
 );
-  localparam int unsigned AddrW = $clog2(Depth);
-
   typedef struct packed {
     logic [PoolAddrW-1:0] addr;
     logic [31:0]          data;
@@ -27,37 +25,29 @@ module mdh_rx_poolq
     logic                 tag;
   } entry_t;
 
-  entry_t mem_q[Depth];
-  logic [AddrW-1:0] wr_q, rd_q;
-  logic [CntW-1:0] count_q;
-  logic pop;
-  entry_t e0, e1;
+  entry_t e0, e1, head;
 
   assign e0 = '{addr: addr0_i, data: data0_i, be: be0_i, tag: 1'b0};
   assign e1 = '{addr: addr1_i, data: data1_i, be: 4'hF, tag: 1'b1};
-  assign pop = pool.valid && pool.ready;
-  assign count_o = count_q;
 
-  assign pool.valid = (count_q != '0);
-  assign pool.addr = mem_q[rd_q].addr;
-  assign pool.data = mem_q[rd_q].data;
-  assign pool.be = mem_q[rd_q].be;
-  assign pool.tag = mem_q[rd_q].tag;
+  mdh_fifo_w2 #(
+    .Width($bits(entry_t)),
+    .Depth(Depth)
+  ) u_fifo (
+    .clk_i,
+    .rst_ni,
+    .push0_i(wr0_i),
+    .data0_i(e0),
+    .push1_i(wr1_i),
+    .data1_i(e1),
+    .pop_i  (pool.ready),
+    .valid_o(pool.valid),
+    .data_o (head),
+    .count_o
+  );
 
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      wr_q <= '0;
-      rd_q <= '0;
-      count_q <= '0;
-    end else begin
-      wr_q <= wr_q + AddrW'(wr0_i) + AddrW'(wr1_i);
-      rd_q <= rd_q + AddrW'(pop);
-      count_q <= count_q + CntW'(wr0_i) + CntW'(wr1_i) - CntW'(pop);
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (wr0_i) mem_q[wr_q] <= e0;
-    if (wr1_i) mem_q[wr_q+AddrW'(wr0_i)] <= e1;
-  end
+  assign pool.addr = head.addr;
+  assign pool.data = head.data;
+  assign pool.be   = head.be;
+  assign pool.tag  = head.tag;
 endmodule
