@@ -49,6 +49,7 @@ rtl/hwy/mdh_hwy_bank.sv
 rtl/map/mdh_tsmap.sv
 rtl/regs/mdh_regs_glob.sv
 rtl/regs/mdh_regs.sv
+rtl/regs/mdh_cmd_step.sv
 rtl/regs/mdh_cmd.sv
 rtl/regs/mdh_evq.sv
 rtl/top/mdh_top.sv

@@ -50,11 +50,37 @@ package mdh_pkg;
     CmdKick  = 3'd5
   } cmd_op_e;
 
+  // Every step the command executor launches carries the tag of its command; the unit
+  // echoes it, so a completion of an ended command is recognised and dropped.
+  localparam int unsigned CmdTagW = 2;
+  typedef logic [CmdTagW-1:0] cmd_tag_t;
+
   typedef struct packed {
     cmd_op_e          op;
     logic             dir;   // 0 receive, 1 transmit
     logic [ChanW-1:0] chan;
+    cmd_tag_t         tag;   // engine tokens and their completions; 0 in the CMD FIFO
   } cmd_t;
+
+  // CMD_DONE INFO [5:4].
+  typedef enum logic [1:0] {
+    CmdDoneOk      = 2'd0,  // done
+    CmdDoneEnded   = 2'd1,  // ended by a later abort or reset
+    CmdDoneRefused = 2'd2   // a command was already held
+  } cmd_result_e;
+
+  // Command executor state of one channel and direction (a RAM entry).
+  typedef struct packed {
+    cmd_op_e    run_op;    // running command, CmdNone: none
+    logic [1:0] step;      // its step
+    logic       wait_tok;  // the step waits for the engine
+    logic       wait_dma;  // ... and for the DMA
+    cmd_tag_t   tag;       // tag of the running (or last) command
+    cmd_op_e    held_op;   // held command, CmdNone: none
+    logic       tok_todo;  // the step's token is still to be launched
+    logic       dma_todo;  // ... its DMA step
+    logic       queued;    // the entry is in the launch FIFO of its direction
+  } cmd_ent_t;
 
   ////// DMA commands (from the command executor) //////
   typedef enum logic [2:0] {
@@ -64,14 +90,25 @@ package mdh_pkg;
     DmaQuiesce = 3'd3,  // park, cancel queued work, wait for the service in flight
     DmaClear   = 3'd4,  // rewrite the channel's state and its mirror, clear request bits
     DmaKick    = 3'd5,  // descriptors were given
-    DmaAbort   = 3'd6   // transmit: after the engine dropped its pool, rewind head to tail
+    DmaAbort   = 3'd6,  // transmit: once the engine dropped its pool, rewind head to tail
+    DmaDrain   = 3'd7   // transmit: report once the engine has stopped and every sent
+                        // frame is written back
   } dma_op_e;
 
   typedef struct packed {
     dma_op_e          op;
     logic             dir;
     logic [ChanW-1:0] chan;
+    cmd_tag_t         tag;
   } dma_cmd_t;
+
+  // The one DMA step a channel and direction may have pending; a newer one replaces it.
+  typedef enum logic [1:0] {
+    PendNone  = 2'd0,
+    PendStop  = 2'd1,  // DmaStop
+    PendDrain = 2'd2,  // DmaDrain
+    PendAbort = 2'd3   // DmaAbort (transmit)
+  } dma_pend_e;
 
   ////// Events //////
   typedef enum logic [3:0] {

@@ -34,8 +34,9 @@ module mdh_buf_svc
     n    = b;
     push = 1'b0;
     case (op)
-      SvcDone: begin  // service ended: again if asked meanwhile
-        if ((b.dirty || req) && !b.parked && !b.error) begin
+      SvcDone: begin  // service ended: again if asked meanwhile (also in error: the
+        // DMA checks a pending stop of a channel in error when its engine asks)
+        if ((b.dirty || req) && !b.parked) begin
           push = 1'b1;
         end else begin
           n.queued = 1'b0;
@@ -64,10 +65,10 @@ module mdh_buf_svc
         n.dirty  = 1'b0;
         n.queued = 1'b0;
       end
-      SvcUnpark: begin  // kick or start
+      SvcUnpark: begin  // kick, start or a step (a channel in error is dropped or checked)
         if (b.queued) begin
           n.dirty = 1'b1;
-        end else if (!b.error) begin
+        end else begin
           n.parked = 1'b0;
           n.queued = 1'b1;
           push     = 1'b1;
@@ -91,11 +92,12 @@ module mdh_buf_svc
     req_bits_t n;
     n    = b;
     push = 1'b0;
-    if (!b.queued && (!b.parked || ReqUnparks) && !b.error) begin
+    // A channel in error is pushed too: the DMA drops it, or checks its pending stop.
+    if (!b.queued && (!b.parked || ReqUnparks)) begin
       n.queued = 1'b1;
       n.parked = 1'b0;
       push     = 1'b1;
-    end else if (b.queued && !b.error) begin
+    end else if (b.queued) begin
       n.dirty = 1'b1;
     end
     return n;

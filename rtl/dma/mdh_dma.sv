@@ -69,6 +69,7 @@ module mdh_dma
     logic [SvcIdxW-1:0] svc;
     logic               drop;      // popped channel parked or in error
     dma_op_e            op;
+    cmd_tag_t           tag;       // command, or the quiesce answered
     logic               sw_we;
     logic [15:0]        sw_addr;
     logic [31:0]        sw_wdata;
@@ -148,9 +149,11 @@ module mdh_dma
 
   logic  s1_valid_q;
   item_t s1_q;
-  logic lk_err, lk_halt, lk_kick, lk_stop, lk_abort;
+  logic lk_err, lk_halt, lk_kick, lk_berr;
+  dma_pend_e lk_pend, f_pend;
+  cmd_tag_t lk_ptag;
   logic f_set_err, f_clr_err, f_set_halt, f_clr_halt, f_set_kick, f_clr_kick;
-  logic f_set_stop, f_clr_stop, f_set_abort, f_clr_abort;
+  logic f_clr_berr, f_pend_wr;
 
   mdh_dma_flags u_flags (
     .clk_i,
@@ -160,18 +163,19 @@ module mdh_dma
     .err_o         (lk_err),
     .halt_o        (lk_halt),
     .kick_o        (lk_kick),
-    .stop_o        (lk_stop),
-    .abort_o       (lk_abort),
+    .berr_o        (lk_berr),
+    .pend_o        (lk_pend),
+    .ptag_o        (lk_ptag),
     .set_err_i     (f_set_err),
     .clr_err_i     (f_clr_err),
     .set_halt_i    (f_set_halt),
     .clr_halt_i    (f_clr_halt),
     .set_kick_i    (f_set_kick),
     .clr_kick_i    (f_clr_kick),
-    .set_stop_i    (f_set_stop),
-    .clr_stop_i    (f_clr_stop),
-    .set_abort_i   (f_set_abort),
-    .clr_abort_i   (f_clr_abort),
+    .clr_berr_i    (f_clr_berr),
+    .pend_wr_i     (f_pend_wr),
+    .pend_i        (f_pend),
+    .ptag_i        (s1_q.tag),
     .bus_err_i     (wbi.err_set),
     .bus_err_dir_i (wbi.err_set_dir),
     .bus_err_chan_i(wbi.err_set_chan),
@@ -251,6 +255,7 @@ module mdh_dma
   ////// Quiesce and abort registers //////
   logic q_active_q, q_dir_q, poke_valid_q, poke_dir_q;
   logic [ChanW-1:0] q_chan_q, poke_chan_q;
+  cmd_tag_t q_tag_q;
   logic q_match_tb, q_ready;
 
   assign wbi.q_dir  = q_dir_q;
@@ -321,7 +326,8 @@ module mdh_dma
         sel_qdone = 1'b1;
       end else if (poke_valid_q) begin
         sel_poke = 1'b1;
-      end else if (cmd.valid && !q_active_q && !(s1_valid_q && (s1_q.kind == ItCmd))) begin
+      end else if (cmd.valid && !(q_active_q && (cmd_data.op == DmaQuiesce)) &&
+                   !(s1_valid_q && (s1_q.kind == ItCmd))) begin
         sel_cmd = 1'b1;
       end else if (cfg.req) begin
         sel_sw = 1'b1;
@@ -358,6 +364,7 @@ module mdh_dma
       d0_item.dir  = q_dir_q;
       d0_item.chan = q_chan_q;
       d0_item.op   = DmaQuiesce;
+      d0_item.tag  = q_tag_q;
     end else if (sel_poke) begin
       d0_item.kind = ItPoke;
       d0_item.dir  = poke_dir_q;
@@ -367,6 +374,7 @@ module mdh_dma
       d0_item.dir  = cmd_data.dir;
       d0_item.chan = cmd_data.chan;
       d0_item.op   = cmd_data.op;
+      d0_item.tag  = cmd_data.tag;
     end else if (sel_sw) begin
       d0_item.kind = ItSw;
       d0_item.dir  = cfg.addr[12];
@@ -404,25 +412,33 @@ module mdh_dma
   end
 
   ////// D1: RAM accesses, completions, commands //////
-  logic s1_cpl, s1_svc, s1_cmd, s1_sw, s1_drop, s1_status, s1_clear, s1_stop, s1_abort_tx;
+  logic s1_cpl, s1_svc, s1_cmd, s1_sw, s1_drop, s1_check, s1_status, s1_clear, s1_stop;
+  logic s1_drain, s1_abort_tx, s1_quiesce, s1_start;
   dma_rx_state_t rx_st_new;
   dma_tx_state_t tx_st_new;
-  logic rx_mir_wr, rx_fen_valid, rx_ev_valid, rx_stop_done;
+  logic rx_mir_wr, rx_fen_valid, rx_ev_valid, rx_pend_done;
   rx_rp_mirror_t rx_mir_val;
   svc_op_e rx_ctl_op, tx_ctl_op;
   fen_entry_t rx_fen;
   event_t rx_ev, tx_ev;
-  logic tx_ev_valid, tx_stop_done, tx_abort_done;
+  logic tx_ev_valid, tx_pend_done, pend_done;
+  dma_op_e pend_op;
 
   assign s1_cpl = s1_valid_q && (s1_q.kind == ItCpl);
   assign s1_svc = s1_valid_q && (s1_q.kind == ItSvc);
   assign s1_cmd = s1_valid_q && (s1_q.kind == ItCmd);
   assign s1_sw = s1_valid_q && (s1_q.kind == ItSw);
-  assign s1_drop = s1_svc && (s1_q.drop || lk_err);
+  // A channel in error with a step pending is served without a transaction, to see
+  // whether its engine has stopped; any other popped channel in error is dropped.
+  assign s1_check = s1_svc && lk_err && (lk_pend != PendNone);
+  assign s1_drop = s1_svc && (s1_q.drop || lk_err) && !s1_check;
   assign s1_status = s1_q.sw_addr[13];
   assign s1_clear = s1_cmd && (s1_q.op == DmaClear);
+  assign s1_quiesce = s1_cmd && (s1_q.op == DmaQuiesce);
+  assign s1_start = s1_cmd && (s1_q.op == DmaStart);
   // A receive abort is a stop: the engine closed the frame already.
   assign s1_stop = s1_cmd && ((s1_q.op == DmaStop) || ((s1_q.op == DmaAbort) && !s1_q.dir));
+  assign s1_drain = s1_cmd && (s1_q.op == DmaDrain);
   assign s1_abort_tx = s1_cmd && (s1_q.op == DmaAbort) && s1_q.dir;
 
   mdh_dma_rx_done u_rx_done (
@@ -439,7 +455,7 @@ module mdh_dma
     .ftag_i      (wbi.fen_tag),
     .err_i       (lk_err),
     .halt_i      (lk_halt),
-    .stop_i      (lk_stop),
+    .pend_i      (lk_pend),
     .st_o        (rx_st_new),
     .mir_wr_o    (rx_mir_wr),
     .mir_o       (rx_mir_val),
@@ -448,7 +464,7 @@ module mdh_dma
     .fen_o       (rx_fen),
     .ev_valid_o  (rx_ev_valid),
     .ev_o        (rx_ev),
-    .stop_done_o (rx_stop_done)
+    .pend_done_o (rx_pend_done)
   );
 
   mdh_dma_tx_done u_tx_done (
@@ -464,14 +480,23 @@ module mdh_dma
     .wtag_i      (s1_ent_q.wtag),
     .err_i       (lk_err),
     .halt_i      (lk_halt),
-    .stop_i      (lk_stop),
+    .pend_i      (lk_pend),
     .st_o        (tx_st_new),
     .ctl_op_o    (tx_ctl_op),
     .ev_valid_o  (tx_ev_valid),
     .ev_o        (tx_ev),
-    .stop_done_o (tx_stop_done),
-    .abort_done_o(tx_abort_done)
+    .pend_done_o (tx_pend_done)
   );
+
+  // The pending step is answered with its own tag.
+  assign pend_done = s1_cpl && (s1_q.dir ? tx_pend_done : rx_pend_done);
+  always_comb begin
+    case (lk_pend)
+      PendDrain: pend_op = DmaDrain;
+      PendAbort: pend_op = DmaAbort;
+      default:   pend_op = DmaStop;
+    endcase
+  end
 
   // Request-bit op, event and completion of the S1 item.
   always_comb begin
@@ -480,13 +505,14 @@ module mdh_dma
     ev_push  = 1'b0;
     ev_in    = s1_q.dir ? tx_ev : rx_ev;
     cd_push  = 1'b0;
-    cd_in    = '{op: s1_q.op, dir: s1_q.dir, chan: s1_q.chan};
+    cd_in    = '{op: s1_q.op, dir: s1_q.dir, chan: s1_q.chan, tag: s1_q.tag};
     if (s1_cpl) begin
       ctl_push  = 1'b1;
       ctl_in.op = s1_q.dir ? tx_ctl_op : rx_ctl_op;
       ev_push   = s1_q.dir ? tx_ev_valid : rx_ev_valid;
-      cd_push   = s1_q.dir ? (tx_stop_done || tx_abort_done) : rx_stop_done;
-      cd_in.op  = (s1_q.dir && tx_abort_done) ? DmaAbort : DmaStop;
+      cd_push   = pend_done;
+      cd_in.op  = pend_op;
+      cd_in.tag = lk_ptag;
     end else if (s1_drop) begin
       ctl_push  = 1'b1;
       ctl_in.op = lk_err ? SvcError : SvcDone;
@@ -510,15 +536,17 @@ module mdh_dma
           ctl_push = 1'b1;
           cd_push  = 1'b1;
         end
-        DmaStop: ctl_push = 1'b1;
+        DmaStop, DmaDrain: ctl_push = 1'b1;
         DmaClear: begin
           ctl_push  = 1'b1;
           ctl_in.op = SvcClear;
           cd_push   = 1'b1;
         end
         DmaAbort: begin
+          // A transmit abort clears the quiesce's error, not a bus error: a channel in
+          // BUS_ERR stays parked and is served only to see its engine stop.
           ctl_push  = 1'b1;
-          ctl_in.op = s1_q.dir ? SvcClear : SvcUnpark;
+          ctl_in.op = (s1_q.dir && !lk_berr) ? SvcClear : SvcUnpark;
         end
         default: ;  // DmaQuiesce completes later
       endcase
@@ -527,17 +555,25 @@ module mdh_dma
 
   // Flags of the S1 channel.
   always_comb begin
-    f_set_err = s1_cmd && (s1_q.op == DmaQuiesce);
-    f_clr_err = s1_clear || s1_abort_tx;
-    f_set_halt = s1_clear || s1_abort_tx || (s1_stop && s1_q.dir);
-    f_clr_halt = s1_cmd && (s1_q.op == DmaStart);
-    f_set_kick = s1_cmd && ((s1_q.op == DmaStart) || (s1_q.op == DmaKick));
+    f_set_err  = s1_quiesce;
+    f_clr_err  = s1_clear || (s1_abort_tx && !lk_berr);
+    f_clr_berr = s1_clear;
+    f_set_halt = s1_clear || s1_abort_tx || ((s1_stop || s1_drain) && s1_q.dir);
+    f_clr_halt = s1_start;
+    f_set_kick = s1_start || (s1_cmd && (s1_q.op == DmaKick));
     f_clr_kick = s1_clear || (s1_svc && !s1_drop);
-    f_set_stop = s1_stop;
-    f_clr_stop  = s1_clear || (s1_cpl && (s1_q.dir ? (tx_stop_done || tx_abort_done) :
-        rx_stop_done));
-    f_set_abort = s1_abort_tx;
-    f_clr_abort = s1_clear || (s1_cpl && tx_abort_done);
+    // At most one pending step: every command but a kick replaces it, and its answer
+    // ends it.
+    f_pend_wr  = (s1_cmd && (s1_q.op != DmaKick)) || pend_done;
+    if (s1_stop) begin
+      f_pend = PendStop;
+    end else if (s1_drain) begin
+      f_pend = PendDrain;
+    end else if (s1_abort_tx) begin
+      f_pend = PendAbort;
+    end else begin
+      f_pend = PendNone;
+    end
   end
 
   always_ff @(posedge clk_i) begin
@@ -545,12 +581,12 @@ module mdh_dma
       q_active_q   <= 1'b0;
       poke_valid_q <= 1'b0;
     end else begin
-      if (s1_cmd && (s1_q.op == DmaQuiesce)) begin
+      if (s1_quiesce) begin
         q_active_q <= 1'b1;
       end else if (sel_qdone) begin
         q_active_q <= 1'b0;
       end
-      if (s1_abort_tx) begin
+      if (s1_abort_tx && !lk_berr) begin
         poke_valid_q <= 1'b1;
       end else if (sel_poke) begin
         poke_valid_q <= 1'b0;
@@ -559,9 +595,10 @@ module mdh_dma
   end
 
   always_ff @(posedge clk_i) begin
-    if (s1_cmd && (s1_q.op == DmaQuiesce)) begin
+    if (s1_quiesce) begin
       q_dir_q  <= s1_q.dir;
       q_chan_q <= s1_q.chan;
+      q_tag_q  <= s1_q.tag;
     end
     if (s1_abort_tx) begin
       poke_dir_q  <= s1_q.dir;
@@ -710,7 +747,7 @@ module mdh_dma
     s2_q       <= s1_q;
     s2_halt_q  <= lk_halt;
     s2_kick_q  <= lk_kick;
-    s2_abort_q <= lk_abort;
+    s2_abort_q <= (lk_pend == PendAbort);
     s2_err_q   <= lk_err;
   end
 
@@ -779,10 +816,11 @@ module mdh_dma
     .wk_o    (tx_wk)
   );
 
-  assign s3_plan = s3_q.dir ? tx_plan : rx_plan;
+  // A channel in error (served only to check a pending step) moves nothing.
+  assign s3_plan = s3_err_q ? '0 : (s3_q.dir ? tx_plan : rx_plan);
   assign s3_wk = s3_q.dir ? tx_wk : rx_wk;
   // Response buffer places are taken when the read is planned.
-  assign txb_reserve = s3_svc && s3_q.dir && (tx_plan.kind == PlData);
+  assign txb_reserve = s3_svc && s3_q.dir && !s3_err_q && (tx_plan.kind == PlData);
   assign txb_reserve_n = tx_plan.n + BeatW'(tx_plan.hdr);
 
   // Register window: configuration words, or DMA status (RX_DSTAT, TX_DSTAT, TX_TAIL).

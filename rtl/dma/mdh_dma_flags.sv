@@ -1,53 +1,62 @@
 // Per-channel DMA flags of both directions, in flops because commands change
 // them while a service of the channel is in flight: error (cancels queued
-// work), halt (no descriptor fetch), kick (descriptors given), stop and abort pending.
+// work), bus error (error that only a reset clears), halt (no descriptor fetch),
+// kick (descriptors given), and the one pending step with its command tag.
 module mdh_dma_flags
   import mdh_pkg::*, mdh_cfg_pkg::*;
 (
-  input  logic                              clk_i,
-  input  logic                              rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
   // Lookup and update for the S1 item.
-  input  logic                              dir_i,
-  input  logic [ChanW-1:0]                  chan_i,
-  output logic                              err_o,
-  output logic                              halt_o,
-  output logic                              kick_o,
-  output logic                              stop_o,
-  output logic                              abort_o,
-  input  logic                              set_err_i,
-  input  logic                              clr_err_i,
-  input  logic                              set_halt_i,
-  input  logic                              clr_halt_i,
-  input  logic                              set_kick_i,
-  input  logic                              clr_kick_i,
-  input  logic                              set_stop_i,
-  input  logic                              clr_stop_i,
-  input  logic                              set_abort_i,
-  input  logic                              clr_abort_i,
+  input logic dir_i,
+  input logic [ChanW-1:0] chan_i,
+  output logic err_o,
+  output logic halt_o,
+  output logic kick_o,
+  output logic berr_o,
+  output dma_pend_e pend_o,
+  output cmd_tag_t ptag_o,
+  input logic set_err_i,
+  input logic clr_err_i,
+  input logic set_halt_i,
+  input logic clr_halt_i,
+  input logic set_kick_i,
+  input logic clr_kick_i,
+  input logic clr_berr_i,
+  input logic pend_wr_i,  // a newer step replaces the pending one
+  input dma_pend_e pend_i,
+  input cmd_tag_t ptag_i,
   // ERR seen by the master.
-  input  logic                              bus_err_i,
-  input  logic                              bus_err_dir_i,
-  input  logic [ChanW-1:0]                  bus_err_chan_i,
-  output logic [      1:0][NumChannels-1:0] err_bits_o
+  input logic bus_err_i,
+  input logic bus_err_dir_i,
+  input logic [ChanW-1:0] bus_err_chan_i,
+  output logic [1:0][NumChannels-1:0] err_bits_o
 );
-  logic [1:0][NumChannels-1:0] err_q, halt_q, kick_q, stop_q;
-  logic [NumChannels-1:0] abort_q;
+  logic [1:0][NumChannels-1:0] err_q, halt_q, kick_q, berr_q;
+  dma_pend_e pend_q[2][NumChannels];
+  cmd_tag_t  ptag_q[2][NumChannels];
 
   assign err_o      = err_q[dir_i][chan_i];
   assign halt_o     = halt_q[dir_i][chan_i];
   assign kick_o     = kick_q[dir_i][chan_i];
-  assign stop_o     = stop_q[dir_i][chan_i];
-  assign abort_o    = dir_i && abort_q[chan_i];
+  assign berr_o     = berr_q[dir_i][chan_i];
+  assign pend_o     = pend_q[dir_i][chan_i];
+  assign ptag_o     = ptag_q[dir_i][chan_i];
   assign err_bits_o = err_q;
 
   // Channels leave reset halted: nothing is fetched before the first start.
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      err_q   <= '0;
-      halt_q  <= '1;
-      kick_q  <= '0;
-      stop_q  <= '0;
-      abort_q <= '0;
+      err_q  <= '0;
+      halt_q <= '1;
+      kick_q <= '0;
+      berr_q <= '0;
+      for (int d = 0; d < 2; d++) begin
+        for (int c = 0; c < NumChannels; c++) begin
+          pend_q[d][c] <= PendNone;
+          ptag_q[d][c] <= '0;
+        end
+      end
     end else begin
       if (clr_err_i) begin
         err_q[dir_i][chan_i] <= 1'b0;
@@ -55,8 +64,12 @@ module mdh_dma_flags
       if (set_err_i) begin
         err_q[dir_i][chan_i] <= 1'b1;
       end
+      if (clr_berr_i) begin
+        berr_q[dir_i][chan_i] <= 1'b0;
+      end
       if (bus_err_i) begin
-        err_q[bus_err_dir_i][bus_err_chan_i] <= 1'b1;
+        err_q[bus_err_dir_i][bus_err_chan_i]  <= 1'b1;
+        berr_q[bus_err_dir_i][bus_err_chan_i] <= 1'b1;
       end
       if (clr_halt_i) begin
         halt_q[dir_i][chan_i] <= 1'b0;
@@ -70,17 +83,9 @@ module mdh_dma_flags
       if (set_kick_i) begin
         kick_q[dir_i][chan_i] <= 1'b1;
       end
-      if (clr_stop_i) begin
-        stop_q[dir_i][chan_i] <= 1'b0;
-      end
-      if (set_stop_i) begin
-        stop_q[dir_i][chan_i] <= 1'b1;
-      end
-      if (clr_abort_i && dir_i) begin
-        abort_q[chan_i] <= 1'b0;
-      end
-      if (set_abort_i && dir_i) begin
-        abort_q[chan_i] <= 1'b1;
+      if (pend_wr_i) begin
+        pend_q[dir_i][chan_i] <= pend_i;
+        ptag_q[dir_i][chan_i] <= ptag_i;
       end
     end
   end

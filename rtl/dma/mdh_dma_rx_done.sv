@@ -1,6 +1,6 @@
 // Receive service completion: new state from the service's state word, plan and
 // results; status write (with truncation patch) and FRAME_DONE at a status word,
-// rp mirror, request-bit op, and the stop check.
+// rp mirror, request-bit op, and the check of the pending stop.
 // Widths differ by configuration: a cast needed in one is an identity in the other.
 // verilog_format: off
 `pragma diagnostic ignore="-Wuseless-cast"
@@ -23,7 +23,7 @@ module mdh_dma_rx_done
   input  logic          [ TagW-1:0] ftag_i,        // tag the status write gets
   input  logic                      err_i,         // channel error bit (bus error or reset)
   input  logic                      halt_i,
-  input  logic                      stop_i,        // stop pending
+  input  dma_pend_e                 pend_i,        // step pending (a stop)
   /* verilator lint_on UNUSEDSIGNAL */
   output dma_rx_state_t             st_o,
   output logic                      mir_wr_o,
@@ -33,7 +33,7 @@ module mdh_dma_rx_done
   output fen_entry_t                fen_o,
   output logic                      ev_valid_o,
   output event_t                    ev_o,
-  output logic                      stop_done_o
+  output logic                      pend_done_o
 );
   logic [RegionW-1:0] size;
   logic [RingIdxW-1:0] mask, cur_idx;
@@ -42,7 +42,8 @@ module mdh_dma_rx_done
   logic lap_new;
   logic [31:0] status;
   logic [LenW-1:0] size_b;
-  logic own, more;
+  logic own, more, errany;
+  svc_op_e ctl_base;
 
   assign size = RegionW'({cfg_i.pool_units, 2'b00});
   assign mask = RingIdxW'((1 << cfg_i.ring_log2) - 1);
@@ -53,6 +54,14 @@ module mdh_dma_rx_done
   assign lap_new = (rp_sum >= size) ? ~st_i.rp_lap : st_i.rp_lap;
   assign avail_left = plan_i.avail - RegionWordW'(res_i.words);
   assign size_b = {st_i.cur_size_w, 2'b00};
+  assign errany = res_i.failed || res_i.cancelled || err_i;
+
+  // A stop completes once the engine stopped and every word is moved; in error
+  // (BUS_ERR) nothing more is moved, so once the engine stopped.
+  assign pend_done_o = chan_valid_i && (pend_i == PendStop) && wp_i.stopped &&
+      (errany || ((st_o.rp == wp_i.wp) && (st_o.rp_lap == wp_i.lap)));
+  // In error with a step pending, the channel is served again when its engine asks.
+  assign ctl_op_o = (errany && (pend_i != PendNone) && !pend_done_o) ? SvcDone : ctl_base;
 
   // A frame longer than the buffer: LENGTH := SIZE, LEN_VIOL, ERR.
   always_comb begin
@@ -69,7 +78,7 @@ module mdh_dma_rx_done
     st_o        = st_i;
     mir_wr_o    = 1'b0;
     mir_o       = '{lap: st_i.rp_lap, rp: st_i.rp};
-    ctl_op_o    = SvcDone;
+    ctl_base    = SvcDone;
     fen_valid_o = 1'b0;
     fen_o       = '0;
     ev_valid_o  = 1'b0;
@@ -77,9 +86,9 @@ module mdh_dma_rx_done
     ev_o.dir    = 1'b0;
     ev_o.chan   = RegChanW'(chan_i);
     more        = 1'b0;
-    if (res_i.failed || res_i.cancelled || err_i) begin
+    if (errany) begin
       // The channel stops until a reset; a failed transaction reports its kind.
-      ctl_op_o = SvcError;
+      ctl_base = SvcError;
       if (res_i.failed) begin
         ev_valid_o   = 1'b1;
         ev_o.ev_type = EvBusErr;
@@ -143,7 +152,7 @@ module mdh_dma_rx_done
             st_o.nxt_valid = 1'b0;
           end
         end
-        PlPark:  ctl_op_o = SvcPark;
+        PlPark:  ctl_base = SvcPark;
         default: ;
       endcase
       // Work left: words, a prefetch or a fetch that is due.
@@ -151,14 +160,10 @@ module mdh_dma_rx_done
           (!halt_i && st_o.cur_valid && !st_o.nxt_valid && !st_o.failed) ||
           (!halt_i && !st_o.cur_valid && !st_o.parked);
       if (st_o.parked && !st_o.cur_valid) begin
-        ctl_op_o = SvcPark;
+        ctl_base = SvcPark;
       end else if ((plan_i.kind != PlDone) && (plan_i.kind != PlPark) && more) begin
-        ctl_op_o = SvcDoneMore;
+        ctl_base = SvcDoneMore;
       end
     end
   end
-
-  // Receive stop completes once the engine stopped and every word is moved.
-  assign stop_done_o = chan_valid_i && stop_i && !err_i && !res_i.failed && !res_i.cancelled &&
-      wp_i.stopped && (st_o.rp == wp_i.wp) && (st_o.rp_lap == wp_i.lap);
 endmodule

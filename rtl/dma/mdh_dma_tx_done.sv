@@ -1,6 +1,6 @@
 // Transmit service completion: new state from the service's state word, plan
 // and results; FRAME_DONE after a write-back, promotion of the next frame,
-// request-bit op, and the stop and abort checks.
+// request-bit op, and the check of the pending step (stop, drain, abort).
 // Widths differ by configuration: a cast needed in one is an identity in the other.
 // verilog_format: off
 `pragma diagnostic ignore="-Wuseless-cast"
@@ -22,19 +22,19 @@ module mdh_dma_tx_done
   input  logic          [ TagW-1:0] wtag_i,
   input  logic                      err_i,
   input  logic                      halt_i,
-  input  logic                      stop_i,
+  input  dma_pend_e                 pend_i,
   /* verilator lint_on UNUSEDSIGNAL */
   output dma_tx_state_t             st_o,
   output svc_op_e                   ctl_op_o,
   output logic                      ev_valid_o,
   output event_t                    ev_o,
-  output logic                      stop_done_o,
-  output logic                      abort_done_o
+  output logic                      pend_done_o
 );
   logic [RegionW-1:0] size, pwp_sum;
   logic [RingIdxW-1:0] mask;
   logic [LenW-1:0] len, words, cnt_left;
-  logic own, more;
+  logic own, more, errany, part_read, pend_done;
+  svc_op_e ctl_base;
 
   assign size = RegionW'({cfg_i.pool_units, 2'b00});
   assign mask = RingIdxW'((1 << cfg_i.ring_log2) - 1);
@@ -44,18 +44,36 @@ module mdh_dma_tx_done
   assign words = (st_i.cur_cnt + LenW'(3)) >> 2;
   assign cnt_left = (st_i.cur_hdr ? st_i.cur_cnt : words) - LenW'(plan_i.n);
   assign pwp_sum = RegionW'(st_i.pwp) + RegionW'(plan_i.n) + RegionW'(plan_i.hdr);
+  assign errany = res_i.failed || res_i.cancelled || err_i;
+  assign part_read = st_o.cur_valid && st_o.cur_hdr;
+
+  // Stop: done once no frame is part read. Drain: once the engine has stopped and every
+  // sent frame is written back. Abort: once the head was rewound. In error (BUS_ERR)
+  // nothing more is moved: a stop is done at once, a drain or an abort once the engine
+  // has stopped.
+  always_comb begin
+    case (pend_i)
+      PendStop: pend_done = errany || !part_read;
+      PendDrain:
+      pend_done = rp_i.stopped && (errany || (!part_read && (rp_i.sent == st_o.returned[7:0])));
+      PendAbort: pend_done = errany ? rp_i.stopped : (plan_i.kind == PlRewind);
+      default: pend_done = 1'b0;
+    endcase
+  end
+  assign pend_done_o = chan_valid_i && pend_done;
+  // In error with a step pending, the channel is served again when its engine asks.
+  assign ctl_op_o = (errany && (pend_i != PendNone) && !pend_done) ? SvcDone : ctl_base;
 
   always_comb begin
-    st_o         = st_i;
-    ctl_op_o     = SvcDone;
-    ev_valid_o   = 1'b0;
-    ev_o         = '0;
-    ev_o.dir     = 1'b1;
-    ev_o.chan    = RegChanW'(chan_i);
-    abort_done_o = 1'b0;
-    more         = 1'b0;
-    if (res_i.failed || res_i.cancelled || err_i) begin
-      ctl_op_o = SvcError;
+    st_o       = st_i;
+    ctl_base   = SvcDone;
+    ev_valid_o = 1'b0;
+    ev_o       = '0;
+    ev_o.dir   = 1'b1;
+    ev_o.chan  = RegChanW'(chan_i);
+    more       = 1'b0;
+    if (errany) begin
+      ctl_base = SvcError;
       if (res_i.failed) begin
         ev_valid_o   = 1'b1;
         ev_o.ev_type = EvBusErr;
@@ -78,7 +96,6 @@ module mdh_dma_tx_done
           st_o.nxt_valid = 1'b0;
           st_o.failed    = 1'b0;
           st_o.parked    = 1'b0;
-          abort_done_o   = chan_valid_i;
         end
         PlFetch: begin
           if (own) begin
@@ -125,18 +142,14 @@ module mdh_dma_tx_done
           < (RingIdxW + 1)'(1 << cfg_i.ring_log2)));
       // Sent frames to write back keep the channel going, even with an empty ring.
       if (rp_i.sent != st_o.returned[7:0]) begin
-        ctl_op_o = SvcDoneMore;
+        ctl_base = SvcDoneMore;
       end else if ((st_o.parked && !st_o.cur_valid) || (plan_i.kind == PlPark)) begin
-        ctl_op_o = SvcPark;
+        ctl_base = SvcPark;
       end else if (plan_i.kind == PlDone) begin
-        ctl_op_o = plan_i.retry ? SvcDoneMore : SvcDone;
+        ctl_base = plan_i.retry ? SvcDoneMore : SvcDone;
       end else if (more) begin
-        ctl_op_o = SvcDoneMore;
+        ctl_base = SvcDoneMore;
       end
     end
   end
-
-  // Transmit stop completes once no frame is part read.  // Once the engine has stopped, a stop also waits for every sent frame's write-back.
-  assign stop_done_o = chan_valid_i && stop_i && !err_i && !res_i.failed && !res_i.cancelled &&
-      !(st_o.cur_valid && st_o.cur_hdr) && (!rp_i.stopped || (rp_i.sent == st_o.returned[7:0]));
 endmodule

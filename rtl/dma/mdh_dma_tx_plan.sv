@@ -82,7 +82,9 @@ module mdh_dma_tx_plan
     if (rp_i.sent != st_i.returned[7:0]) begin
       plan_o.kind = PlWb;
     end else if (abort_i) begin
-      plan_o.kind = PlRewind;
+      // The head rewinds once the engine has sent the abort and dropped its pool;
+      // until then nothing is read into the pool.
+      plan_o.kind = rp_i.stopped ? PlRewind : PlDone;
     end else if (!st_i.cur_valid) begin
       if (halt_i) begin
         plan_o.kind = PlDone;

@@ -1,6 +1,6 @@
-// Command executor: runs each CMD {op, dir, chan} as steps of engine tokens and DMA
-// commands (doc/architecture.rst, Registers and events) and posts CMD_DONE when done.
-// Commands in progress wait in an 8-entry table; only a reset stops new commands.
+// Command executor (doc/architecture.rst, Commands): orders start, stop, abort and
+// reset per channel and direction through a state RAM entry each, one event per
+// cycle through a read-modify-write pipeline with forwarding, and posts CMD_DONE.
 module mdh_cmd
   import mdh_pkg::*;
 (
@@ -15,391 +15,384 @@ module mdh_cmd
         mdh_stream_if.snk dma_done,
         mdh_stream_if.src ev
 );
-  localparam int unsigned NumEnt = 8;
+  localparam int unsigned C = mdh_cfg_pkg::NumChannels;
+  localparam int unsigned EntW = $bits(cmd_ent_t);
+  localparam int unsigned OutDepth = 8;  // token and DMA queues
+  localparam int unsigned OutCntW = $clog2(OutDepth + 1);
+  localparam int unsigned PostDepth = 16;  // CMD_DONE queue: two per event in flight
+  localparam int unsigned PostCntW = $clog2(PostDepth + 1);
 
-  typedef logic [NumEnt-1:0] ent_vec_t;
-  typedef logic [1:0] step_idx_t;
+  // Events, in priority order: completions never wait for a launch, so the engines
+  // and the DMA always drain; launches wait for their queues; commands come last.
+  typedef enum logic [2:0] {
+    EvTokDone = 3'd0,
+    EvDmaDone = 3'd1,
+    EvLaunch  = 3'd2,
+    EvCmd     = 3'd3
+  } ev_kind_e;
 
-  // What one step of a sequence issues; the step ends when its completions are in.
   typedef struct packed {
-    logic    tok;     // engine token, op = the command's op
-    logic    dma;     // DMA command dma_op
-    dma_op_e dma_op;
-    logic    last;    // CMD_DONE after this step
-  } step_t;
+    ev_kind_e         kind;
+    cmd_op_e          op;
+    dma_op_e          dma_op;
+    cmd_tag_t         tag;
+    logic             dir;
+    logic [ChanW-1:0] chan;
+  } item_t;
 
-  // Sequences per op and direction. Transmit stop and abort, and reset, are chains:
-  // a step is issued only when the previous step has completed.
-  function automatic step_t plan(cmd_op_e op, logic dir, step_idx_t step);
-    step_t p;
-    p = '{tok: 1'b0, dma: 1'b0, dma_op: DmaStart, last: 1'b1};
-    case (op)
-      CmdStart: p = '{tok: 1'b1, dma: 1'b1, dma_op: DmaStart, last: 1'b1};
-      CmdStop: begin
-        if (!dir) begin
-          // Receive: the DMA answers once the engine stopped and all is delivered.
-          p = '{tok: 1'b1, dma: 1'b1, dma_op: DmaStop, last: 1'b1};
-        end else if (step == 2'd0) begin
-          // Transmit: stop fetching first, then let the engine drain its pool, then
-          // let the DMA write back every frame sent.
-          p = '{tok: 1'b0, dma: 1'b1, dma_op: DmaStop, last: 1'b0};
-        end else if (step == 2'd1) begin
-          p = '{tok: 1'b1, dma: 1'b0, dma_op: DmaStop, last: 1'b0};
-        end else begin
-          p = '{tok: 1'b0, dma: 1'b1, dma_op: DmaStop, last: 1'b1};
-        end
+  typedef struct packed {
+    cmd_op_e          op;
+    cmd_result_e      res;
+    logic             dir;
+    logic [ChanW-1:0] chan;
+  } post_t;
+
+  // An entry result on its way into the RAM, for forwarding.
+  typedef struct packed {
+    logic             valid;
+    logic             dir;
+    logic [ChanW-1:0] chan;
+    cmd_ent_t         ent;
+  } fwd_t;
+
+  ////// Reset sweep of the state RAM //////
+  logic init_q;
+  logic [ChanW-1:0] sweep_addr;
+
+  mdh_sweep #(
+    .Depth(C)
+  ) u_sweep (
+    .clk_i,
+    .rst_ni,
+    .addr_o(sweep_addr),
+    .done_o(init_q)
+  );
+
+  ////// E0: take one event //////
+  logic s0_valid_q, s1_valid_q, s2_valid_q;
+  item_t s0_q, s1_q, s2_q;
+  logic [OutCntW-1:0] rx_tok_cnt, tx_tok_cnt, dma_cnt;
+  logic [PostCntW-1:0] post_cnt;
+  logic [OutCntW:0] n_flight;
+  logic post_ok, dma_ok, rx_tok_ok, tx_tok_ok, kick_done;
+  logic lq_rx_valid, lq_tx_valid, lq_rx_ready, lq_tx_ready;
+  logic [ChanW-1:0] lq_rx_chan, lq_tx_chan;
+  logic take_rx, take_tx, take_dma, take_lq_rx, take_lq_tx, take_cmd, take;
+  fwd_t w0_q, w1_q, w2_q;
+  item_t e0_item;
+
+  // Every event in E1..E3 may still push two CMD_DONE events and one launch.
+  assign n_flight = (OutCntW + 1)'(s0_valid_q) + (OutCntW + 1)'(s1_valid_q)
+      + (OutCntW + 1)'(s2_valid_q) + (OutCntW + 1)'(1);
+  assign post_ok = init_q && ((PostCntW + 1)'(post_cnt) + (PostCntW + 1)'({n_flight, 1'b0})
+      <= (PostCntW + 1)'(PostDepth));
+  assign dma_ok = ((OutCntW + 1)'(dma_cnt) + n_flight) <= (OutCntW + 1)'(OutDepth);
+  assign rx_tok_ok = ((OutCntW + 1)'(rx_tok_cnt) + n_flight) <= (OutCntW + 1)'(OutDepth);
+  assign tx_tok_ok = ((OutCntW + 1)'(tx_tok_cnt) + n_flight) <= (OutCntW + 1)'(OutDepth);
+
+  // A kick's completion is not waited for: dropped here.
+  assign kick_done = dma_done.valid && (dma_done.data.op == DmaKick);
+
+  // The first event that is valid and has room, in priority order; a launch that
+  // finds its queue full waits without holding up the others.
+  logic lq_tx_first_q, lq_rx_ok, lq_tx_ok;
+
+  assign lq_rx_ok = lq_rx_valid && rx_tok_ok && dma_ok;
+  assign lq_tx_ok = lq_tx_valid && tx_tok_ok && dma_ok;
+
+  always_comb begin
+    take_rx = post_ok && rx_tok_done.valid;
+    take_tx = post_ok && !rx_tok_done.valid && tx_tok_done.valid;
+    take_dma = post_ok && !rx_tok_done.valid && !tx_tok_done.valid && dma_done.valid && !kick_done;
+    take_lq_rx = 1'b0;
+    take_lq_tx = 1'b0;
+    take_cmd = 1'b0;
+    if (post_ok && !rx_tok_done.valid && !tx_tok_done.valid && !(dma_done.valid && !kick_done))
+    begin
+      // The two launch FIFOs take turns.
+      if (lq_rx_ok && (!lq_tx_ok || !lq_tx_first_q)) begin
+        take_lq_rx = 1'b1;
+      end else if (lq_tx_ok) begin
+        take_lq_tx = 1'b1;
+      end else begin
+        take_cmd = cmd.valid && dma_ok;
       end
-      CmdAbort: begin
-        if (!dir) begin
-          p = '{tok: 1'b1, dma: 1'b1, dma_op: DmaStop, last: 1'b1};
-        end else begin
-          case (step)
-            2'd0: p = '{tok: 1'b0, dma: 1'b1, dma_op: DmaQuiesce, last: 1'b0};
-            2'd1: p = '{tok: 1'b1, dma: 1'b0, dma_op: DmaQuiesce, last: 1'b0};
-            default: p = '{tok: 1'b0, dma: 1'b1, dma_op: DmaAbort, last: 1'b1};
-          endcase
-        end
-      end
-      CmdReset: begin
-        case (step)
-          2'd0: p = '{tok: 1'b0, dma: 1'b1, dma_op: DmaQuiesce, last: 1'b0};
-          2'd1: p = '{tok: 1'b1, dma: 1'b0, dma_op: DmaQuiesce, last: 1'b0};
-          default: p = '{tok: 1'b0, dma: 1'b1, dma_op: DmaClear, last: 1'b1};
-        endcase
-      end
-      CmdKick:  p = '{tok: 1'b0, dma: 1'b1, dma_op: DmaKick, last: 1'b1};
-      default:  ;
-    endcase
-    return p;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      lq_tx_first_q <= 1'b0;
+    end else if (take_lq_rx || take_lq_tx) begin
+      lq_tx_first_q <= take_lq_rx;
+    end
+  end
+
+  assign take = take_rx || take_tx || take_dma || take_lq_rx || take_lq_tx || take_cmd;
+  assign rx_tok_done.ready = take_rx;
+  assign tx_tok_done.ready = take_tx;
+  assign dma_done.ready = take_dma || kick_done;
+  assign lq_rx_ready = take_lq_rx;
+  assign lq_tx_ready = take_lq_tx;
+  assign cmd.ready = take_cmd;
+
+  always_comb begin
+    e0_item = '{
+        kind: EvCmd,
+        op: cmd.data.op,
+        dma_op: DmaKick,
+        tag: '0,
+        dir: cmd.data.dir,
+        chan: cmd.data.chan
+    };
+    if (take_rx || take_tx) begin
+      e0_item.kind = EvTokDone;
+      e0_item.op   = take_rx ? rx_tok_done.data.op : tx_tok_done.data.op;
+      e0_item.tag  = take_rx ? rx_tok_done.data.tag : tx_tok_done.data.tag;
+      e0_item.dir  = take_tx;
+      e0_item.chan = take_rx ? rx_tok_done.data.chan : tx_tok_done.data.chan;
+    end else if (take_dma) begin
+      e0_item.kind   = EvDmaDone;
+      e0_item.dma_op = dma_done.data.op;
+      e0_item.tag    = dma_done.data.tag;
+      e0_item.dir    = dma_done.data.dir;
+      e0_item.chan   = dma_done.data.chan;
+    end else if (take_lq_rx || take_lq_tx) begin
+      e0_item.kind = EvLaunch;
+      e0_item.dir  = take_lq_tx;
+      e0_item.chan = take_lq_tx ? lq_tx_chan : lq_rx_chan;
+    end
+  end
+
+  ////// E1: state RAM read; E2: RAM word into a flop //////
+  // One RAM per direction, so a write of one direction never meets a read of the
+  // other (the macro gives no defined read of an address written in the same cycle).
+  logic [1:0][EntW-1:0] ram_rdata;
+  cmd_ent_t s2_ram_ent;
+  logic [ChanW-1:0] ram_wr_addr;
+  cmd_ent_t ram_wr_data;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      s0_valid_q <= 1'b0;
+      s1_valid_q <= 1'b0;
+      s2_valid_q <= 1'b0;
+    end else begin
+      s0_valid_q <= take;
+      s1_valid_q <= s0_valid_q;
+      s2_valid_q <= s1_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    s0_q <= e0_item;
+    s1_q <= s0_q;
+    s2_q <= s1_q;
+    s2_ram_ent <= cmd_ent_t'(ram_rdata[s1_q.dir]);
+  end
+
+  assign ram_wr_addr = init_q ? w0_q.chan : sweep_addr;
+  assign ram_wr_data = init_q ? w0_q.ent : '0;  // swept: nothing running, nothing held
+
+  for (genvar d = 0; d < 2; d++) begin : gen_state
+    mdh_ram_2p #(
+      .Depth(C),
+      .Width(EntW)
+    ) u_state (
+      .clk_i,
+      .rd_en_i  (s0_valid_q && (s0_q.dir == 1'(d))),
+      .rd_addr_i(s0_q.chan),
+      .rd_data_o(ram_rdata[d]),
+      .wr_en_i  (!init_q || (w0_q.valid && (w0_q.dir == 1'(d)))),
+      .wr_addr_i(ram_wr_addr),
+      .wr_data_i(ram_wr_data),
+      .wr_mask_i({EntW{1'b1}})
+    );
+  end
+
+  ////// E3: forwarding, update, launches and posts //////
+  // The RAM is read in E1 and written two cycles after E3, so an event misses the
+  // results of up to three older events of its entry: the write register W0 and the
+  // two words written before (W1, W2); the one in W2 was written in its read cycle.
+  cmd_ent_t s2_ent, s2_ent_new;
+  logic s2_wr, s2_lq, s2_tok, s2_dma;
+  dma_op_e s2_dma_op;
+  logic [1:0] s2_post_n;
+  cmd_op_e s2_post0_op, s2_post1_op;
+  cmd_result_e s2_post0_res;
+
+  function automatic logic fwd_hit(logic valid, logic wdir, logic [ChanW-1:0] wchan, logic dir,
+                                   logic [ChanW-1:0] chan);
+    return valid && (wdir == dir) && (wchan == chan);
   endfunction
 
-  ////// Table //////
-  ent_vec_t valid_q, tok_todo_q, tok_pend_q, dma_todo_q, dma_pend_q, ev_todo_q;
-  ent_vec_t valid_d, tok_todo_d, tok_pend_d, dma_todo_d, dma_pend_d, ev_todo_d;
-  ent_vec_t zombie_q, zombie_d;  // ended by a reset; only absorbs its quiesce completion
-  cmd_t ent_cmd_q[NumEnt];
-  step_idx_t step_q[NumEnt], step_d[NumEnt];
-  ent_vec_t older_q[NumEnt], older_d[NumEnt];  // older_q[i][j]: entry i came before j
-  ent_vec_t wait_q[NumEnt], wait_d[NumEnt];  // entries that must issue all steps first
-  step_t cur[NumEnt], nxt[NumEnt];  // this step and the next
-  ent_vec_t all_issued, idle, is_reset;
+  // Nearest older result first.
+  assign s2_ent = fwd_hit(
+      w0_q.valid, w0_q.dir, w0_q.chan, s2_q.dir, s2_q.chan
+  ) ? w0_q.ent : fwd_hit(
+      w1_q.valid, w1_q.dir, w1_q.chan, s2_q.dir, s2_q.chan
+  ) ? w1_q.ent : fwd_hit(
+      w2_q.valid, w2_q.dir, w2_q.chan, s2_q.dir, s2_q.chan
+  ) ? w2_q.ent : s2_ram_ent;
 
-  always_comb begin
-    for (int i = 0; i < int'(NumEnt); i++) begin
-      cur[i] = plan(ent_cmd_q[i].op, ent_cmd_q[i].dir, step_q[i]);
-      nxt[i] = plan(ent_cmd_q[i].op, ent_cmd_q[i].dir, step_q[i] + 2'd1);
-      all_issued[i] = ev_todo_q[i] || zombie_q[i] || (!tok_todo_q[i] && !dma_todo_q[i] && cur[i].last);
-      idle[i] = valid_q[i] && !tok_todo_q[i] && !tok_pend_q[i] && !dma_todo_q[i]
-          && !dma_pend_q[i] && !ev_todo_q[i];
-      is_reset[i] = valid_q[i] && (ent_cmd_q[i].op == CmdReset);
-    end
-  end
+  mdh_cmd_step u_step (
+    .is_cmd_i   (s2_valid_q && (s2_q.kind == EvCmd)),
+    .is_tok_i   (s2_valid_q && (s2_q.kind == EvTokDone)),
+    .is_dma_i   (s2_valid_q && (s2_q.kind == EvDmaDone)),
+    .is_launch_i(s2_valid_q && (s2_q.kind == EvLaunch)),
+    .op_i       (s2_q.op),
+    .dma_op_i   (s2_q.dma_op),
+    .tag_i      (s2_q.tag),
+    .dir_i      (s2_q.dir),
+    .ent_i      (s2_ent),
+    .ent_o      (s2_ent_new),
+    .wr_o       (s2_wr),
+    .lq_o       (s2_lq),
+    .tok_o      (s2_tok),
+    .dma_o      (s2_dma),
+    .dma_op_o   (s2_dma_op),
+    .post_n_o   (s2_post_n),
+    .post0_op_o (s2_post0_op),
+    .post0_res_o(s2_post0_res),
+    .post1_op_o (s2_post1_op)
+  );
 
-  // Oldest candidate (one-hot), from the age matrix.
-  function automatic ent_vec_t pick_oldest(ent_vec_t cand, ent_vec_t older[NumEnt]);
-    ent_vec_t sel;
-    for (int i = 0; i < int'(NumEnt); i++) begin
-      sel[i] = cand[i];
-      for (int j = 0; j < int'(NumEnt); j++) begin
-        if (cand[j] && older[j][i]) begin
-          sel[i] = 1'b0;
-        end
-      end
-    end
-    return sel;
-  endfunction
-
-  ////// Completions, registered first //////
-  logic rx_done_valid_q, tx_done_valid_q, dma_done_valid_q;
-  cmd_t rx_done_q, tx_done_q;
-  dma_cmd_t dma_done_q;
-
-  assign rx_tok_done.ready = 1'b1;
-  assign tx_tok_done.ready = 1'b1;
-  assign dma_done.ready    = 1'b1;
+  ////// W0: RAM write and launch FIFO push, from flops //////
+  logic w0_lq_q;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      rx_done_valid_q  <= 1'b0;
-      tx_done_valid_q  <= 1'b0;
-      dma_done_valid_q <= 1'b0;
+      w0_q.valid <= 1'b0;
+      w1_q.valid <= 1'b0;
+      w2_q.valid <= 1'b0;
+      w0_lq_q    <= 1'b0;
     end else begin
-      rx_done_valid_q  <= rx_tok_done.valid;
-      tx_done_valid_q  <= tx_tok_done.valid;
-      dma_done_valid_q <= dma_done.valid;
+      w0_q.valid <= s2_valid_q && s2_wr;
+      w1_q.valid <= w0_q.valid;
+      w2_q.valid <= w1_q.valid;
+      w0_lq_q    <= s2_valid_q && s2_lq;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    rx_done_q  <= rx_tok_done.data;
-    tx_done_q  <= tx_tok_done.data;
-    dma_done_q <= dma_done.data;
+    w0_q.dir  <= s2_q.dir;
+    w0_q.chan <= s2_q.chan;
+    w0_q.ent  <= s2_ent_new;
+    w1_q.dir  <= w0_q.dir;
+    w1_q.chan <= w0_q.chan;
+    w1_q.ent  <= w0_q.ent;
+    w2_q.dir  <= w1_q.dir;
+    w2_q.chan <= w1_q.chan;
+    w2_q.ent  <= w1_q.ent;
   end
 
-  // A completion belongs to the oldest entry waiting for exactly it. One that matches
-  // nothing belongs to a command a reset ended, and is dropped.
-  ent_vec_t rx_done_sel, tx_done_sel, dma_done_sel;
-  always_comb begin
-    ent_vec_t cand_rx, cand_tx, cand_dma;
-    for (int i = 0; i < int'(NumEnt); i++) begin
-      cand_rx[i] = rx_done_valid_q && valid_q[i] && tok_pend_q[i] && !ent_cmd_q[i].dir
-          && (ent_cmd_q[i].chan == rx_done_q.chan) && (ent_cmd_q[i].op == rx_done_q.op);
-      cand_tx[i] = tx_done_valid_q && valid_q[i] && tok_pend_q[i] && ent_cmd_q[i].dir
-          && (ent_cmd_q[i].chan == tx_done_q.chan) && (ent_cmd_q[i].op == tx_done_q.op);
-      cand_dma[i] = dma_done_valid_q && valid_q[i] && dma_pend_q[i]
-          && (ent_cmd_q[i].dir == dma_done_q.dir) && (ent_cmd_q[i].chan == dma_done_q.chan)
-          && (cur[i].dma_op == dma_done_q.op);
-    end
-    rx_done_sel  = pick_oldest(cand_rx, older_q);
-    tx_done_sel  = pick_oldest(cand_tx, older_q);
-    dma_done_sel = pick_oldest(cand_dma, older_q);
-  end
+  // Each entry is in the launch FIFO of its direction at most once (queued), so a
+  // FIFO of NumChannels never overflows.
+  mdh_buf_svc_fifo u_lq_rx (
+    .clk_i,
+    .rst_ni,
+    .push_i     (w0_lq_q && !w0_q.dir),
+    .push_chan_i(w0_q.chan),
+    .pop_valid_o(lq_rx_valid),
+    .pop_chan_o (lq_rx_chan),
+    .pop_ready_i(lq_rx_ready)
+  );
 
-  ////// Issue: one output register per stream, loaded from the oldest ready entry //////
-  logic rx_tok_valid_q, tx_tok_valid_q, dma_valid_q, ev_valid_q;
-  cmd_t rx_tok_q, tx_tok_q;
-  dma_cmd_t dma_q;
-  event_t   ev_q;
-  logic rx_tok_load, tx_tok_load, dma_load, ev_load;
-  ent_vec_t rx_tok_sel, tx_tok_sel, dma_sel, ev_sel;
-  cmd_t rx_tok_next, tx_tok_next, ev_cmd;
-  dma_cmd_t dma_next;
+  mdh_buf_svc_fifo u_lq_tx (
+    .clk_i,
+    .rst_ni,
+    .push_i     (w0_lq_q && w0_q.dir),
+    .push_chan_i(w0_q.chan),
+    .pop_valid_o(lq_tx_valid),
+    .pop_chan_o (lq_tx_chan),
+    .pop_ready_i(lq_tx_ready)
+  );
 
-  assign rx_tok_load = !rx_tok_valid_q || rx_tok.ready;
-  assign tx_tok_load = !tx_tok_valid_q || tx_tok.ready;
-  assign dma_load    = !dma_valid_q || dma_cmd.ready;
-  assign ev_load     = !ev_valid_q || ev.ready;
+  ////// Output queues //////
+  cmd_t tok_out;
+  dma_cmd_t dma_out;
+  post_t post0, post1, post_head;
+  logic post_valid, unused_full;
+  logic rx_tok_full, tx_tok_full, dma_full;
 
-  always_comb begin
-    ent_vec_t cand_rx, cand_tx, cand_dma, cand_ev;
-    for (int i = 0; i < int'(NumEnt); i++) begin
-      cand_rx[i] = rx_tok_load && valid_q[i] && tok_todo_q[i] && !ent_cmd_q[i].dir
-          && (wait_q[i] == '0);
-      cand_tx[i] = tx_tok_load && valid_q[i] && tok_todo_q[i] && ent_cmd_q[i].dir
-          && (wait_q[i] == '0);
-      cand_dma[i] = dma_load && valid_q[i] && dma_todo_q[i] && (wait_q[i] == '0);
-      cand_ev[i] = ev_load && valid_q[i] && ev_todo_q[i];
-    end
-    rx_tok_sel  = pick_oldest(cand_rx, older_q);
-    tx_tok_sel  = pick_oldest(cand_tx, older_q);
-    dma_sel     = pick_oldest(cand_dma, older_q);
-    ev_sel      = pick_oldest(cand_ev, older_q);
-    rx_tok_next = '0;
-    tx_tok_next = '0;
-    dma_next    = '0;
-    ev_cmd      = '0;
-    for (int i = 0; i < int'(NumEnt); i++) begin
-      if (rx_tok_sel[i]) begin
-        rx_tok_next = ent_cmd_q[i];
-      end
-      if (tx_tok_sel[i]) begin
-        tx_tok_next = ent_cmd_q[i];
-      end
-      if (dma_sel[i]) begin
-        dma_next = '{op: cur[i].dma_op, dir: ent_cmd_q[i].dir, chan: ent_cmd_q[i].chan};
-      end
-      if (ev_sel[i]) begin
-        ev_cmd = ent_cmd_q[i];
-      end
-    end
-  end
+  assign tok_out = '{op: s2_ent.run_op, dir: s2_q.dir, chan: s2_q.chan, tag: s2_ent.tag};
+  assign dma_out = '{op: s2_dma_op, dir: s2_q.dir, chan: s2_q.chan, tag: s2_ent.tag};
+  assign post0 = '{op: s2_post0_op, res: s2_post0_res, dir: s2_q.dir, chan: s2_q.chan};
+  assign post1 = '{op: s2_post1_op, res: CmdDoneEnded, dir: s2_q.dir, chan: s2_q.chan};
+  assign unused_full = &{1'b0, rx_tok_full, tx_tok_full, dma_full};  // room checked at E0
 
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      rx_tok_valid_q <= 1'b0;
-      tx_tok_valid_q <= 1'b0;
-      dma_valid_q    <= 1'b0;
-      ev_valid_q     <= 1'b0;
-    end else begin
-      if (rx_tok_load) begin
-        rx_tok_valid_q <= (rx_tok_sel != '0);
-      end
-      if (tx_tok_load) begin
-        tx_tok_valid_q <= (tx_tok_sel != '0);
-      end
-      if (dma_load) begin
-        dma_valid_q <= (dma_sel != '0);
-      end
-      if (ev_load) begin
-        ev_valid_q <= (ev_sel != '0);
-      end
-    end
-  end
+  mdh_fifo #(
+    .Width($bits(cmd_t)),
+    .Depth(OutDepth)
+  ) u_rx_tok_q (
+    .clk_i,
+    .rst_ni,
+    .push_i (s2_valid_q && s2_tok && !s2_q.dir),
+    .data_i (tok_out),
+    .full_o (rx_tok_full),
+    .pop_i  (rx_tok.ready),
+    .valid_o(rx_tok.valid),
+    .data_o (rx_tok.data),
+    .count_o(rx_tok_cnt)
+  );
 
-  always_ff @(posedge clk_i) begin
-    if (rx_tok_load) begin
-      rx_tok_q <= rx_tok_next;
-    end
-    if (tx_tok_load) begin
-      tx_tok_q <= tx_tok_next;
-    end
-    if (dma_load) begin
-      dma_q <= dma_next;
-    end
-    if (ev_load) begin
-      ev_q.ev_type   <= EvCmdDone;
-      ev_q.dir       <= ev_cmd.dir;
-      ev_q.chan      <= RegChanW'(ev_cmd.chan);
-      ev_q.info      <= 16'(ev_cmd.op);
-      ev_q.fenced    <= 1'b0;
-      ev_q.fence_tag <= '0;
-    end
-  end
+  mdh_fifo #(
+    .Width($bits(cmd_t)),
+    .Depth(OutDepth)
+  ) u_tx_tok_q (
+    .clk_i,
+    .rst_ni,
+    .push_i (s2_valid_q && s2_tok && s2_q.dir),
+    .data_i (tok_out),
+    .full_o (tx_tok_full),
+    .pop_i  (tx_tok.ready),
+    .valid_o(tx_tok.valid),
+    .data_o (tx_tok.data),
+    .count_o(tx_tok_cnt)
+  );
 
-  assign rx_tok.valid  = rx_tok_valid_q;
-  assign rx_tok.data   = rx_tok_q;
-  assign tx_tok.valid  = tx_tok_valid_q;
-  assign tx_tok.data   = tx_tok_q;
-  assign dma_cmd.valid = dma_valid_q;
-  assign dma_cmd.data  = dma_q;
-  assign ev.valid      = ev_valid_q;
-  assign ev.data       = ev_q;
+  mdh_fifo #(
+    .Width($bits(dma_cmd_t)),
+    .Depth(OutDepth)
+  ) u_dma_q (
+    .clk_i,
+    .rst_ni,
+    .push_i (s2_valid_q && s2_dma),
+    .data_i (dma_out),
+    .full_o (dma_full),
+    .pop_i  (dma_cmd.ready),
+    .valid_o(dma_cmd.valid),
+    .data_o (dma_cmd.data),
+    .count_o(dma_cnt)
+  );
 
-  ////// Taking commands //////
-  logic take, alloc, op_ok;
-  ent_vec_t free_sel, same_dc, cancel, keep;
-  step_t first;
+  mdh_fifo_w2 #(
+    .Width($bits(post_t)),
+    .Depth(PostDepth)
+  ) u_post_q (
+    .clk_i,
+    .rst_ni,
+    .push0_i(s2_valid_q && (s2_post_n != 2'd0)),
+    .data0_i(post0),
+    .push1_i(s2_valid_q && (s2_post_n == 2'd2)),
+    .data1_i(post1),
+    .pop_i  (ev.ready),
+    .valid_o(post_valid),
+    .data_o (post_head),
+    .count_o(post_cnt)
+  );
 
-  assign cmd.ready = !(&valid_q) && !(|is_reset);
-  assign take = cmd.valid && cmd.ready;
-  assign op_ok = (cmd.data.op inside {CmdStart, CmdStop, CmdAbort, CmdReset, CmdKick});
-  assign alloc = take && op_ok;  // regs never sends another op; one would be dropped
-  assign first = plan(cmd.data.op, cmd.data.dir, 2'd0);
+  // CMD_DONE INFO: [2:0] OP, [5:4] RESULT.
+  assign ev.valid = post_valid;
+  assign ev.data = '{
+          ev_type: EvCmdDone,
+          dir: post_head.dir,
+          chan: RegChanW'(post_head.chan),
+          info: {10'b0, post_head.res, 1'b0, post_head.op},
+          fenced: 1'b0,
+          fence_tag: '0
+      };
 
-  always_comb begin
-    logic found;
-    found    = 1'b0;
-    free_sel = '0;
-    for (int i = 0; i < int'(NumEnt); i++) begin
-      if (!found && !valid_q[i]) begin
-        free_sel[i] = 1'b1;
-        found       = 1'b1;
-      end
-      same_dc[i] = valid_q[i] && (ent_cmd_q[i].dir == cmd.data.dir)
-          && (ent_cmd_q[i].chan == cmd.data.chan);
-      // A reset ends the stops and aborts of its channel in progress; their late
-      // completions then match nothing.
-      cancel[i] = alloc && (cmd.data.op == CmdReset) && same_dc[i] && !ev_todo_q[i]
-          && (ent_cmd_q[i].op inside {CmdStop, CmdAbort});
-      // A transmit abort waiting for DmaQuiesce stays until that answer arrives, so the
-      // reset's own DmaQuiesce is not matched by it; the DMA answers every quiesce.
-      keep[i] = (dma_pend_q[i] || dma_sel[i]) && (cur[i].dma_op == DmaQuiesce);
-    end
-  end
-
-  ////// Entry updates //////
-  always_comb begin
-    for (int i = 0; i < int'(NumEnt); i++) begin
-      valid_d[i]    = valid_q[i];
-      tok_todo_d[i] = tok_todo_q[i];
-      tok_pend_d[i] = tok_pend_q[i];
-      dma_todo_d[i] = dma_todo_q[i];
-      dma_pend_d[i] = dma_pend_q[i];
-      ev_todo_d[i]  = ev_todo_q[i];
-      zombie_d[i]   = zombie_q[i];
-      step_d[i]     = step_q[i];
-      older_d[i]    = older_q[i];
-      // A wait ends once the older entry has issued everything (or is gone).
-      wait_d[i]     = wait_q[i] & valid_q & ~all_issued;
-
-      if (rx_tok_sel[i] || tx_tok_sel[i]) begin
-        tok_todo_d[i] = 1'b0;
-        tok_pend_d[i] = 1'b1;
-      end
-      if (dma_sel[i]) begin
-        dma_todo_d[i] = 1'b0;
-        dma_pend_d[i] = 1'b1;
-      end
-      if (rx_done_sel[i] || tx_done_sel[i]) begin
-        tok_pend_d[i] = 1'b0;
-      end
-      if (dma_done_sel[i]) begin
-        dma_pend_d[i] = 1'b0;
-      end
-      if (idle[i]) begin
-        if (zombie_q[i]) begin
-          valid_d[i]  = 1'b0;
-          zombie_d[i] = 1'b0;
-        end else if (cur[i].last) begin
-          ev_todo_d[i] = 1'b1;
-        end else begin
-          step_d[i]     = step_q[i] + 2'd1;
-          tok_todo_d[i] = nxt[i].tok;
-          dma_todo_d[i] = nxt[i].dma;
-        end
-      end
-      if (ev_sel[i]) begin
-        valid_d[i] = 1'b0;
-      end
-      if (cancel[i]) begin
-        valid_d[i]    = keep[i];
-        zombie_d[i]   = keep[i];
-        tok_todo_d[i] = 1'b0;
-        tok_pend_d[i] = 1'b0;  // a late token answer then matches nothing
-        dma_todo_d[i] = 1'b0;
-      end
-
-      if (alloc && free_sel[i]) begin
-        valid_d[i]    = 1'b1;
-        tok_todo_d[i] = first.tok;
-        tok_pend_d[i] = 1'b0;
-        dma_todo_d[i] = first.dma;
-        dma_pend_d[i] = 1'b0;
-        ev_todo_d[i]  = 1'b0;
-        zombie_d[i]   = 1'b0;
-        step_d[i]     = 2'd0;
-        older_d[i]    = '0;  // younger than everything present
-        wait_d[i]     = same_dc & ~all_issued & ~cancel;
-      end else if (alloc) begin
-        older_d[i] = older_q[i] | free_sel;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      valid_q    <= '0;
-      tok_todo_q <= '0;
-      tok_pend_q <= '0;
-      dma_todo_q <= '0;
-      dma_pend_q <= '0;
-      ev_todo_q  <= '0;
-      zombie_q   <= '0;
-      for (int i = 0; i < int'(NumEnt); i++) begin
-        step_q[i]  <= '0;
-        older_q[i] <= '0;
-        wait_q[i]  <= '0;
-      end
-    end else begin
-      valid_q    <= valid_d;
-      tok_todo_q <= tok_todo_d;
-      tok_pend_q <= tok_pend_d;
-      dma_todo_q <= dma_todo_d;
-      dma_pend_q <= dma_pend_d;
-      ev_todo_q  <= ev_todo_d;
-      zombie_q   <= zombie_d;
-      for (int i = 0; i < int'(NumEnt); i++) begin
-        step_q[i]  <= step_d[i];
-        older_q[i] <= older_d[i];
-        wait_q[i]  <= wait_d[i];
-      end
-    end
-  end
-
-  // The command of an entry is payload, qualified by valid_q.
-  always_ff @(posedge clk_i) begin
-    for (int i = 0; i < int'(NumEnt); i++) begin
-      if (alloc && free_sel[i]) begin
-        ent_cmd_q[i] <= cmd.data;
-      end
-    end
-  end
-
-
-  // The done streams' dir is implied by the stream; a first step never ends a sequence
-  // alone and its DMA op is recomputed at issue.
-  wire unused_bits = &{1'b0, rx_done_q.dir, tx_done_q.dir, first.dma_op, first.last};
-  for (genvar i = 0; i < int'(NumEnt); i++) begin : gen_unused
-    wire unused_nxt = &{1'b0, nxt[i].dma_op, nxt[i].last};  // only tok/dma start a step
-  end
+  // Token completions come on the stream of their direction; commands carry no tag.
+  wire unused_in = &{1'b0, rx_tok_done.data.dir, tx_tok_done.data.dir, cmd.data.tag};
 endmodule

@@ -44,6 +44,11 @@ module mdh_engine_bind;
     .hold_push_i(s2_valid),
     .ev_valid_i(ev.valid),
     .ev_ready_i(ev.ready),
-    .ev_data_i(ev.data)
+    .ev_data_i(ev.data),
+    .sym_valid_i(s7_q.valid && s7_q.ctx),
+    .sym_state_in_i(s7_ctx.state),
+    .sym_state_out_i(sym_ctx.state),
+    .sym_cut_i((s7_q.tok && (s7_q.op == CmdReset || s7_q.op == CmdAbort)) || s7_ctx.abort_req),
+    .sym_skip_remain_i(s7_pre.skip_remain)
   );
 endmodule

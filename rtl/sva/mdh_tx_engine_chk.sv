@@ -1,5 +1,6 @@
 // Checker bound to mdh_tx_engine: no channel twice in T3..T9 (the interlock),
-// one byte per request in order, and held handshakes.
+// one byte per request in order, held handshakes, and a stop that never cuts a
+// frame or a skip short.
 module mdh_tx_engine_chk
   import mdh_pkg::*;
 (
@@ -13,7 +14,13 @@ module mdh_tx_engine_chk
   input logic hold_push_i,
   input logic ev_valid_i,
   input logic ev_ready_i,
-  input event_t ev_data_i
+  input event_t ev_data_i,
+  // T7: a context item, its state before and after, and what ends a frame at once.
+  input logic sym_valid_i,
+  input tx_state_e sym_state_in_i,
+  input tx_state_e sym_state_out_i,
+  input logic sym_cut_i,  // a reset or abort token, or an abort going out
+  input logic [LenW-1:0] sym_skip_remain_i
 );
   logic dup;
   always_comb begin
@@ -41,4 +48,15 @@ module mdh_tx_engine_chk
       ev_data_i
   )))
   else $error("tx event not held while stalled");
+  // A stop takes effect between frames: a skip finishes first (its last step may stop
+  // the channel), and a frame in DATA ends only by an abort.
+  a_stop_after_skip :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    sym_valid_i && sym_state_in_i == TxSkip && sym_state_out_i == TxStopped && !sym_cut_i
+        |-> sym_skip_remain_i == '0)
+  else $error("tx: a stop ended a skip early");
+  a_stop_not_in_data :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    sym_valid_i && sym_state_in_i == TxData && sym_state_out_i == TxStopped |-> sym_cut_i)
+  else $error("tx: a stop cut a frame");
 endmodule

@@ -28,6 +28,7 @@ module mdh_tx_engine
     logic             valid;
     logic             tok;
     cmd_op_e          op;
+    cmd_tag_t         cmd_tag;  // a token's tag, echoed in its completion
     logic             ctx;      // uses a channel context (mapped and enabled, or a token)
     logic [ChanW-1:0] chan;
     logic [HwyW-1:0]  hwy;
@@ -113,6 +114,7 @@ module mdh_tx_engine
     arrive.valid = s2_valid;
     arrive.tok = s2_tok;
     arrive.op = s2_cmd.op;
+    arrive.cmd_tag = s2_cmd.tag;
     arrive.hwy = s2_hwy;
     arrive.line_ok = s2_ok;
     arrive.mask = s2_tok ? 8'h00 : entry.mask;
@@ -264,7 +266,6 @@ module mdh_tx_engine
   logic [9:0] sym;
   logic [3:0] sym_n;
   logic sym_underrun, sym_sent, sym_freed, sym_done;
-  cmd_op_e sym_done_op, s8_done_op, s9_done_op;
 
   mdh_tx_symbol u_symbol (
     .tok_i     (s7_q.tok),
@@ -283,8 +284,7 @@ module mdh_tx_engine
     .underrun_o(sym_underrun),
     .sent_o    (sym_sent),
     .freed_o   (sym_freed),
-    .done_o    (sym_done),
-    .done_op_o (sym_done_op)
+    .done_o    (sym_done)
   );
 
   tx_ctx_t s8_ctx;
@@ -315,7 +315,6 @@ module mdh_tx_engine
     s8_sent <= s7_q.ctx && sym_sent;
     s8_freed <= s7_q.ctx && sym_freed;
     s8_done <= s7_q.ctx && sym_done;
-    s8_done_op <= sym_done_op;
   end
 
   ////// T8: bit accumulator and output byte //////
@@ -363,7 +362,6 @@ module mdh_tx_engine
     s9_sent <= s8_sent;
     s9_freed <= s8_freed;
     s9_done <= s8_done;
-    s9_done_op <= s8_done_op;
   end
 
   ////// T9: write back, byte out, events //////
@@ -424,10 +422,13 @@ module mdh_tx_engine
   assign svc.req_chan = s9_q.chan;
 
   ////// Token completions and events //////
+  // Every token is answered once it has passed, with its tag; what a stop or an abort
+  // then takes (the pool to drain, the abort on the line) shows in the rp mirror's
+  // stopped bit, which the DMA waits for.
   cmd_t done_entry, tok_fifo_data;
   logic tok_fifo_valid;
   logic [1:0] tok_fifo_count;
-  assign done_entry = '{op: s9_done_op, dir: 1'b1, chan: s9_q.chan};
+  assign done_entry = '{op: s9_q.op, dir: 1'b1, chan: s9_q.chan, tag: s9_q.cmd_tag};
 
   mdh_fifo #(
     .Width($bits(cmd_t)),
@@ -435,7 +436,7 @@ module mdh_tx_engine
   ) u_tok_fifo (
     .clk_i,
     .rst_ni,
-    .push_i (s9_q.valid && s9_done),
+    .push_i (s9_q.valid && s9_q.tok),
     .data_i (done_entry),
     .full_o (tok_fifo_full),
     .pop_i  (tok_done.ready),
@@ -477,6 +478,6 @@ module mdh_tx_engine
   logic unused;
   assign unused = &{1'b0, enable_i, ev_full, ev_count, tok_fifo_count, pool.rvalid, hwy.byte_ready,
                     s8_cfg.fcs32, s9_ctx.abort_req, hold_full, s2_cmd.dir, s9_cfg.fcs32,
-                    s9_cfg.idle_ones, s9_cfg.min_flags, s9_cfg.pool_base, s9_q.op, s9_q.mask,
+                    s9_cfg.idle_ones, s9_cfg.min_flags, s9_cfg.pool_base, s9_q.mask,
                     s9_q.need, s9_q.line_ok, head.valid};
 endmodule

@@ -21,8 +21,7 @@ module mdh_tx_symbol
   output logic underrun_o,
   output logic sent_o,  // a frame ended (closing flag or abort)
   output logic freed_o,  // rp left a word
-  output logic done_o,  // a command has completed
-  output cmd_op_e done_op_o
+  output logic done_o  // a command has taken effect (the channel asks the DMA)
 );
   localparam int unsigned SizeW = RegionWordW + 1;
   localparam logic [7:0] Flag = 8'h7E;
@@ -72,7 +71,6 @@ module mdh_tx_symbol
     sent_o = 1'b0;
     freed_o = 1'b0;
     done_o = 1'b0;
-    done_op_o = tok_i ? tok_op_i : CmdStop;
     word = c.rp[RegionWordW+1:2];
     lane = c.rp[1:0];
     need = !tok_i && (5'(need_i) > c.acc_n);
@@ -145,7 +143,6 @@ module mdh_tx_symbol
           c.stop_req = 1'b0;
           c.flags = '0;
           done_o = 1'b1;
-          done_op_o = CmdAbort;
         end else begin
           // T6 found the frame startable from the context, so its header was taken
           // by an earlier request: the word read with a header never starts data.

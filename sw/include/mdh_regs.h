@@ -255,6 +255,11 @@
 #define MDH_EV_BE_STATUS_WRITE   2u
 #define MDH_EV_CD_OP_SHIFT       0 /* CMD_DONE: the command's OP */
 #define MDH_EV_CD_OP_MASK        0x00000007u
+#define MDH_EV_CD_RESULT_SHIFT   4 /* CMD_DONE: RESULT */
+#define MDH_EV_CD_RESULT_MASK    0x00000030u
+#define MDH_EV_CD_DONE           0u /* done */
+#define MDH_EV_CD_ENDED          1u /* ended by a later abort or reset */
+#define MDH_EV_CD_REFUSED        2u /* a command was already held */
 #define MDH_EV_STATE_SHIFT       0 /* LOA, CLK_LOSS: 1 declared, 0 recovered */
 #define MDH_EV_STATE_MASK        0x00000001u
 #define MDH_EV_OVF_COUNT_SHIFT   0 /* OVERFLOW: events not written */

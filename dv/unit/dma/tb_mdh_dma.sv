@@ -686,11 +686,11 @@ module tb_mdh_dma;
   end
 
   task automatic send_cmd(dma_op_e op, int c);
-    cmd_q.push_back('{op: op, dir: 1'b0, chan: ChanW'(c)});
+    cmd_q.push_back('{op: op, dir: 1'b0, chan: ChanW'(c), tag: '0});
   endtask
 
   task automatic send_cmd1(dma_op_e op, bit dir, int c);
-    cmd_q.push_back('{op: op, dir: dir, chan: ChanW'(c)});
+    cmd_q.push_back('{op: op, dir: dir, chan: ChanW'(c), tag: '0});
   endtask
 
   task automatic wait_done(dma_op_e op, int c);

@@ -1052,20 +1052,8 @@ module tb_mdh_regs;
                  c_chan[i], c_take_t[i]);
         dump_key(ckey(c_dir[i], c_chan[i]));
       end
-      $display(
-          "  DUT table valid %b zombie %b tok_todo %b tok_pend %b dma_todo %b dma_pend %b ev %b",
-          u_cmd.valid_q, u_cmd.zombie_q, u_cmd.tok_todo_q, u_cmd.tok_pend_q, u_cmd.dma_todo_q,
-          u_cmd.dma_pend_q, u_cmd.ev_todo_q);
-      for (int i = 0; i < 8; i++)
-      $display(
-          "  ent %0d op %0d dir %0d chan %0d step %0d wait %b",
-          i,
-          u_cmd.ent_cmd_q[i].op,
-          u_cmd.ent_cmd_q[i].dir,
-          u_cmd.ent_cmd_q[i].chan,
-          u_cmd.step_q[i],
-          u_cmd.wait_q[i]
-      );
+      $display("  DUT queues: rx tokens %0d, tx tokens %0d, DMA %0d, CMD_DONE %0d",
+               u_cmd.rx_tok_cnt, u_cmd.tx_tok_cnt, u_cmd.dma_cnt, u_cmd.post_cnt);
     end
   endtask
 
