@@ -14,6 +14,7 @@ REG = {'ID': 0x000, 'VERSION': 0x004, 'CAPS': 0x008, 'CTRL': 0x00C, 'STATUS': 0x
 EVQ_REGS = ('EQ_PROD', 'EQ_CONS', 'EQ_LOST', 'IRQ_STATUS', 'IRQ_ENABLE', 'COAL_COUNT',
             'COAL_TIME')
 ID_VALUE = 0x4D444843
+CTRL_ENABLE, CTRL_EQ_EN = 1 << 0, 1 << 1
 RX_MAP, TX_MAP = 0x10000, 0x14000             # shadow windows
 CHAN_CFG = 0x40000
 RX_CFG, RX_POOL, RX_RING, RX_RING_SZ, TX_CFG, TX_POOL, TX_RING, TX_RING_SZ = range(0, 32, 4)
@@ -139,11 +140,12 @@ def plan_memory(sc, mem, rx_rings, tx_timelines):
 
 def setup(sc, prog, eq_base, eq_size, rx_plan, tx_plan, tx_timelines, events):
     S = sc.S
-    prog.lines.append('# identity, then the event queue before anything can post')
+    prog.lines.append('# identity, then the event queue (then EQ_EN) before anything can post')
     prog.r(REG['ID'], ID_VALUE)
     prog.r(REG['CAPS'], sc.H | (S // 4) << 8 | sc.C << 16)
     prog.w(REG['EQ_BASE'], eq_base)
     prog.w(REG['EQ_SIZE'], eq_size)
+    prog.w(REG['CTRL'], CTRL_EQ_EN)
     prog.lines.append('# descriptor rings and transmit frames')
     for c, p in sorted(rx_plan.items()):
         rx_ring_lines(prog, p, sc.chans[c]['rx']['buf_size'], 0, 0, p['limit'])
@@ -179,7 +181,7 @@ def setup(sc, prog, eq_base, eq_size, rx_plan, tx_plan, tx_timelines, events):
                 swaps.append((h, DIRS[d]))
                 swap_word |= 1 << (h + 16 * DIRS[d])
     prog.w(REG['MAP_SWAP'], swap_word)
-    prog.w(REG['CTRL'], 1)
+    prog.w(REG['CTRL'], CTRL_EQ_EN | CTRL_ENABLE)
     prog.lines.append('# reset and start the channels')
     cmds = []
     for c in sorted(rx_plan):

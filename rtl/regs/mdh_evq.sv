@@ -1,6 +1,7 @@
 // Event unit: round robin over the units' events into a 16-deep staging FIFO, the
-// host event queue writer (fenced writes, several outstanding, EQ_PROD in order),
-// EQ_LOST and OVERFLOW accounting, IRQ_STATUS and interrupt coalescing.
+// host event queue writer (fenced writes, several outstanding, EQ_PROD in order;
+// none while CTRL.EQ_EN = 0), EQ_LOST and OVERFLOW accounting, IRQ_STATUS and
+// interrupt coalescing.
 module mdh_evq
   import mdh_pkg::*;
 (
@@ -98,7 +99,7 @@ module mdh_evq
   assign st_empty = !u_stage_valid;
 
   ////// Queue writer //////
-  logic [15:0] alloc_q, prod_q, stale_q, lost_q, ovf_idx_q, ovf_n_q;
+  logic [15:0] alloc_q, prod_q, lost_q, ovf_idx_q, ovf_n_q;
   logic lost_pend_q, ovf_out_q;
   logic wr_valid_q;
   logic [31:0] wr_addr_q, wr_data_q;
@@ -107,31 +108,30 @@ module mdh_evq
   logic [16:0] qsize;
   logic [15:0] idx_mask, used;
   logic cfg_wr, load, space, hold, ovf_push, st_take, ev_write, ev_drop;
-  logic done, stale_done, live_done, hole, ovf_done, ovf_fail;
+  logic done, hole, ovf_done, ovf_fail;
 
-  assign cfg_wr     = regs.eq_cfg_wr;
-  assign qsize      = 17'd1 << regs.eq_size;
-  assign idx_mask   = 16'(qsize - 17'd1);
-  assign used       = alloc_q - regs.eq_cons;
-  assign space      = ({1'b0, used} < qsize);
-  assign load       = !wr_valid_q || ev_wr.ready;
+  assign cfg_wr   = regs.eq_cfg_wr;
+  assign qsize    = 17'd1 << regs.eq_size;
+  assign idx_mask = 16'(qsize - 17'd1);
+  assign used     = alloc_q - regs.eq_cons;
+  assign space    = ({1'b0, used} < qsize);
+  assign load     = !wr_valid_q || ev_wr.ready;
   // After drops, the next entry written is the OVERFLOW event; wait while the
   // previous one is still unanswered, since its ERR would need a new report.
-  assign hold       = lost_pend_q && ovf_out_q;
-  assign ovf_push   = load && !cfg_wr && lost_pend_q && !ovf_out_q && space;
-  assign st_take    = load && !cfg_wr && !ovf_push && !hold && !st_empty;
-  assign ev_write   = st_take && space;
-  assign ev_drop    = st_take && !space;
-  assign st_pop     = st_take;
+  assign hold     = lost_pend_q && ovf_out_q;
+  assign ovf_push = load && !cfg_wr && regs.eq_en && lost_pend_q && !ovf_out_q && space;
+  assign st_take  = load && !cfg_wr && !ovf_push && !hold && !st_empty;
+  // While EQ_EN = 0 events are taken and counted, never written: no source waits.
+  assign ev_write = st_take && space && regs.eq_en;
+  assign ev_drop  = st_take && !(space && regs.eq_en);
+  assign st_pop   = st_take;
 
-  // Answers come one per accepted write, in order. Those of writes issued before the
-  // last EQ_BASE/EQ_SIZE write are stale and move no index.
-  assign done       = ev_wr.done_valid;
-  assign stale_done = done && (stale_q != '0);
-  assign live_done  = done && (stale_q == '0);
-  assign hole       = live_done && ev_wr.done_err;
-  assign ovf_done   = live_done && ovf_out_q && (prod_q == ovf_idx_q);
-  assign ovf_fail   = ovf_done && ev_wr.done_err;
+  // Answers come one per accepted write, in order. EQ_BASE and EQ_SIZE are written
+  // only with no write outstanding (EQ_BUSY = 0), so every answer is of this queue.
+  assign done     = ev_wr.done_valid;
+  assign hole     = done && ev_wr.done_err;
+  assign ovf_done = done && ovf_out_q && (prod_q == ovf_idx_q);
+  assign ovf_fail = ovf_done && ev_wr.done_err;
 
   // Host entry: [31] PHASE, [30:27] TYPE, [26] DIR, [25:16] CHAN, [15:0] INFO.
   function automatic logic [31:0] entry(ev_type_e ev_type, logic dir, logic [RegChanW-1:0] chan,
@@ -143,7 +143,6 @@ module mdh_evq
     if (!rst_ni) begin
       alloc_q     <= '0;
       prod_q      <= '0;
-      stale_q     <= '0;
       lost_q      <= '0;
       lost_pend_q <= 1'b0;
       ovf_out_q   <= 1'b0;
@@ -155,12 +154,10 @@ module mdh_evq
       if (cfg_wr) begin
         alloc_q   <= '0;
         prod_q    <= '0;
-        stale_q   <= stale_q + (alloc_q - prod_q) - 16'(done);
         ovf_out_q <= 1'b0;
       end else begin
         alloc_q <= alloc_q + 16'(ovf_push || ev_write);
-        prod_q  <= prod_q + 16'(live_done);
-        stale_q <= stale_q - 16'(stale_done);
+        prod_q  <= prod_q + 16'(done);
         if (ovf_push) begin
           ovf_out_q <= 1'b1;
           ovf_idx_q <= alloc_q;
@@ -250,6 +247,7 @@ module mdh_evq
   end
 
   assign regs.eq_prod    = prod_q;
+  assign regs.eq_busy    = wr_valid_q || (alloc_q != prod_q);
   assign regs.eq_lost    = lost_q;
   assign regs.irq_status = {loa_q, bus_err_q, ovf_q, ev_level};
   assign irq_o           = irq_q;

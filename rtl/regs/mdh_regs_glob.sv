@@ -60,7 +60,8 @@ module mdh_regs_glob
     RegCoalTime  = 6'h14
   } reg_word_e;
 
-  logic enable_q;
+  logic enable_q, eq_en_q;
+  logic eq_locked;
   logic [H-1:0] rx_swap_q, tx_swap_q;
   logic [H-1:0] fp_err_q, txf_ufl_q;
   logic [15:0] map_wr_err_q;
@@ -94,6 +95,9 @@ module mdh_regs_glob
   assign cmd_wr.tag = '0;  // the executor tags the steps
   assign cmd_ok = (wdata_i[2:0] >= 3'd1) && (wdata_i[2:0] <= 3'd5) && chan_in_range(wdata_i[25:16]);
 
+  // The event queue moves only while the writer is off and idle.
+  assign eq_locked = eq_en_q || evq.eq_busy;
+
   ////// Decode: read data and ERR for the offered access //////
   always_comb begin
     rdata_o = '0;
@@ -111,9 +115,9 @@ module mdh_regs_glob
         rdata_o = CapsValue;
         err_o   = we_i;
       end
-      RegCtrl: rdata_o = {31'b0, enable_q};
+      RegCtrl: rdata_o = {30'b0, eq_en_q, enable_q};
       RegStatus: begin
-        rdata_o = {30'b0, cmd_full_o, !init_done_i};
+        rdata_o = {29'b0, evq.eq_busy, cmd_full_o, !init_done_i};
         err_o   = we_i;
       end
       RegCmd: err_o = we_i && !cmd_ok;  // write-only: reads return 0
@@ -131,8 +135,14 @@ module mdh_regs_glob
         rdata_o = {16'b0, map_wr_err_q};
         err_o   = we_i;
       end
-      RegEqBase: rdata_o = {eq_base_q, 2'b00};
-      RegEqSize: rdata_o = {28'b0, eq_size_q};
+      RegEqBase: begin
+        rdata_o = {eq_base_q, 2'b00};
+        err_o   = we_i && eq_locked;
+      end
+      RegEqSize: begin
+        rdata_o = {28'b0, eq_size_q};
+        err_o   = we_i && eq_locked;
+      end
       RegEqProd: begin
         rdata_o = {16'b0, evq.eq_prod};
         err_o   = we_i;
@@ -157,8 +167,8 @@ module mdh_regs_glob
     wr_cmd        = wr && (word_i == RegCmd);
     wr_swap       = wr && (word_i == RegMapSwap);
     wr_hwy_err    = wr && (word_i == RegHwyErr);
-    wr_eq_base    = wr && (word_i == RegEqBase);
-    wr_eq_size    = wr && (word_i == RegEqSize);
+    wr_eq_base    = wr && (word_i == RegEqBase) && !eq_locked;
+    wr_eq_size    = wr && (word_i == RegEqSize) && !eq_locked;
     wr_eq_cons    = wr && (word_i == RegEqCons);
     wr_irq_status = wr && (word_i == RegIrqStatus);
     wr_irq_enable = wr && (word_i == RegIrqEnable);
@@ -170,6 +180,7 @@ module mdh_regs_glob
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       enable_q     <= 1'b0;
+      eq_en_q      <= 1'b0;
       rx_swap_q    <= '0;
       tx_swap_q    <= '0;
       fp_err_q     <= '0;
@@ -184,6 +195,7 @@ module mdh_regs_glob
     end else begin
       if (wr_ctrl) begin
         enable_q <= wdata_i[0];
+        eq_en_q  <= wdata_i[1];
       end
       rx_swap_q <= wr_swap ? wdata_i[0+:H] : '0;
       tx_swap_q <= wr_swap ? wdata_i[16+:H] : '0;
@@ -223,6 +235,7 @@ module mdh_regs_glob
   assign evq.eq_base    = eq_base_q;
   assign evq.eq_size    = eq_size_q;
   assign evq.eq_cons    = eq_cons_q;
+  assign evq.eq_en      = eq_en_q;
   assign evq.eq_cfg_wr  = wr_eq_base || wr_eq_size;
   assign evq.eq_cons_wr = wr_eq_cons;
   assign evq.coal_count = coal_count_q;

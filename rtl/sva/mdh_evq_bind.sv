@@ -26,7 +26,8 @@ bind mdh_evq mdh_evq_chk #(
   .alloc(ovf_push || ev_write),
   .alloc_cnt(alloc_q),
   .prod_cnt(prod_q),
-  .stale_cnt(stale_q),
   .cons_cnt(regs.eq_cons),
-  .qsize(qsize)
+  .qsize(qsize),
+  .eq_en(regs.eq_en),
+  .eq_busy(regs.eq_busy)
 );

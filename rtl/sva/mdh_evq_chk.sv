@@ -1,5 +1,6 @@
 // Checker bound to mdh_evq: source and fenced-write handshakes, answers only for
-// outstanding writes, and the producer never passing the consumer. Simulation only.
+// outstanding writes, the producer never passing the consumer, and EQ_EN / EQ_BUSY.
+// Simulation only.
 module mdh_evq_chk
   import mdh_pkg::*;
 #(
@@ -21,9 +22,10 @@ module mdh_evq_chk
   input logic                alloc,
   input logic   [      15:0] alloc_cnt,
   input logic   [      15:0] prod_cnt,
-  input logic   [      15:0] stale_cnt,
   input logic   [      15:0] cons_cnt,
-  input logic   [      16:0] qsize
+  input logic   [      16:0] qsize,
+  input logic                eq_en,
+  input logic                eq_busy
 );
   logic [15:0] used;
   assign used = alloc_cnt - cons_cnt;
@@ -47,10 +49,15 @@ module mdh_evq_chk
   ) && $stable(
       wr_dep_tag
   ));
-  // One answer per write in flight, of this queue or of the one before a reconfiguration.
+  // One answer per write in flight.
   a_done_outstanding :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      done_valid |-> (alloc_cnt != prod_cnt) || (stale_cnt != '0));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) done_valid |-> alloc_cnt != prod_cnt);
+  // The queue moves only with the writer off and no write outstanding (EQ_BUSY = 0).
+  a_cfg_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cfg_wr |-> !eq_en && !eq_busy);
+  // While EQ_EN = 0 nothing is written.
+  a_off_no_write :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) alloc |-> eq_en);
   // An entry is written only into a free slot.
   a_no_pass_consumer :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -44,12 +44,16 @@
 #define MDH_CTRL                 0x00Cu /* RW */
 #define MDH_CTRL_ENABLE_SHIFT    0
 #define MDH_CTRL_ENABLE_MASK     0x00000001u
+#define MDH_CTRL_EQ_EN_SHIFT     1      /* event writes on (reset 0) */
+#define MDH_CTRL_EQ_EN_MASK      0x00000002u
 
 #define MDH_STATUS               0x010u /* RO */
 #define MDH_STATUS_INIT_BUSY_SHIFT 0
 #define MDH_STATUS_INIT_BUSY_MASK  0x00000001u
 #define MDH_STATUS_CMD_FULL_SHIFT  1
 #define MDH_STATUS_CMD_FULL_MASK   0x00000002u
+#define MDH_STATUS_EQ_BUSY_SHIFT   2 /* an event write is outstanding */
+#define MDH_STATUS_EQ_BUSY_MASK    0x00000004u
 
 #define MDH_CMD                  0x014u /* WO */
 #define MDH_CMD_OP_SHIFT         0
@@ -97,11 +101,11 @@
 #define MDH_MAP_WR_ERR_COUNT_SHIFT 0
 #define MDH_MAP_WR_ERR_COUNT_MASK  0x0000FFFFu
 
-#define MDH_EQ_BASE              0x030u /* RW */
+#define MDH_EQ_BASE              0x030u /* RW; ERR while EQ_EN or EQ_BUSY */
 #define MDH_EQ_BASE_ADDR_SHIFT   2
 #define MDH_EQ_BASE_ADDR_MASK    0xFFFFFFFCu
 
-#define MDH_EQ_SIZE              0x034u /* RW */
+#define MDH_EQ_SIZE              0x034u /* RW; ERR while EQ_EN or EQ_BUSY */
 #define MDH_EQ_SIZE_LOG2_SHIFT   0
 #define MDH_EQ_SIZE_LOG2_MASK    0x0000000Fu
 #define MDH_EQ_SIZE_LOG2_MIN     4u
