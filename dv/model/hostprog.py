@@ -15,6 +15,7 @@ REG = {'ID': 0x000, 'VERSION': 0x004, 'CAPS': 0x008, 'CTRL': 0x00C, 'STATUS': 0x
 EVQ_REGS = ('EQ_PROD', 'EQ_CONS', 'EQ_LOST', 'IRQ_STATUS', 'IRQ_ENABLE', 'COAL_COUNT',
             'COAL_TIME')
 ID_VALUE = 0x4D444843
+CTRL_ENABLE, CTRL_EQ_EN = 1 << 0, 1 << 1
 RX_MAP, TX_MAP = 0x10000, 0x14000             # shadow windows
 CHAN_CFG = 0x40000
 DMA_STAT = 0x50000                            # channel DMA status, 16 bytes per channel
@@ -156,7 +157,7 @@ def setup(sc, prog, eq_base, eq_size, rx_plan, tx_plan, tx_timelines, events):
         # bring-up sequence of the architecture plan, part E
         prog.lines.append('# bring-up (%s): wait for the reset sweep' % bring['order'])
         prog.poll(REG['STATUS'], 0, 1, INIT_WAIT_US)
-    prog.lines.append('# identity, then the event queue before anything can post')
+    prog.lines.append('# identity, then the event queue (then EQ_EN) before anything can post')
     prog.r(REG['ID'], ID_VALUE)
     prog.r(REG['CAPS'], sc.H | (S // 4) << 8 | sc.C << 16)
     prog.w(REG['EQ_BASE'], eq_base)
@@ -165,8 +166,9 @@ def setup(sc, prog, eq_base, eq_size, rx_plan, tx_plan, tx_timelines, events):
         prog.w(REG['COAL_COUNT'], bring['coal_count'])
         prog.w(REG['COAL_TIME'], bring['coal_time'])
         prog.w(REG['IRQ_ENABLE'], bring['irq_enable'])
-        if bring['order'] == 'enable_first':
-            prog.w(REG['CTRL'], 1)
+    prog.w(REG['CTRL'], CTRL_EQ_EN)
+    if bring and bring['order'] == 'enable_first':
+        prog.w(REG['CTRL'], CTRL_EQ_EN | CTRL_ENABLE)
     prog.lines.append('# descriptor rings and transmit frames')
     for c, p in sorted(rx_plan.items()):
         rx_ring_lines(prog, p, sc.chans[c]['rx']['buf_size'], 0, 0, p['limit'])
@@ -205,7 +207,7 @@ def setup(sc, prog, eq_base, eq_size, rx_plan, tx_plan, tx_timelines, events):
     if bring:
         prog.poll(REG['MAP_BUSY'], 0, 0xFFFFFFFF, SWAP_WAIT_US)
     else:
-        prog.w(REG['CTRL'], 1)
+        prog.w(REG['CTRL'], CTRL_EQ_EN | CTRL_ENABLE)
     prog.lines.append('# reset and start the channels')
     cmds = []
     for c in sorted(rx_plan):
@@ -217,7 +219,7 @@ def setup(sc, prog, eq_base, eq_size, rx_plan, tx_plan, tx_timelines, events):
     for op, d, c in cmds:
         prog.w(REG['CMD'], cmd_word(op, d, c))
     if bring and bring['order'] == 'enable_last':
-        prog.w(REG['CTRL'], 1)
+        prog.w(REG['CTRL'], CTRL_EQ_EN | CTRL_ENABLE)
     events.extend(setup_events(sc, swaps, [(OPS[op], DIRS[d], c) for op, d, c in cmds]))
 
 
