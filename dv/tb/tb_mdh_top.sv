@@ -117,8 +117,12 @@ module tb_mdh_top;
     forever #(CoreHalfPeriodNs) clk = ~clk;
   end
 
+  // Reset asserts with an edge: Verilator applies an asynchronous reset only on its
+  // edge, so a level held from time 0 would leave the synchronisers at their initial
+  // (with +verilator+rand+reset+2, random) values.
   initial begin
-    rst_n = 1'b0;
+    rst_n = 1'b1;
+    #1ps rst_n = 1'b0;
     #(ResetNs);
     @(negedge clk);
     rst_n = 1'b1;

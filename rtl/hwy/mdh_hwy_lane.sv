@@ -1,5 +1,6 @@
 // One highway: receive and transmit shifters on the bit clock, frame-pulse check,
-// and the three asynchronous FIFOs and status crossings to the core clock.
+// the three asynchronous FIFOs and status crossings to the core clock, and the
+// reset handshake that releases their core halves after the highway half.
 module mdh_hwy_lane
   import mdh_pkg::*;
 #(
@@ -33,6 +34,7 @@ module mdh_hwy_lane
   localparam int unsigned PendW = 2;
 
   logic hw_rst_n;
+  logic lane_up, lane_rst_n_q;
   logic fp_s, rxd_s;  // line inputs sampled on the rising edge
   logic enable_s, force_hunt_s;
   logic [PosW-1:0] pos, pos_next;
@@ -44,6 +46,24 @@ module mdh_hwy_lane
     .rst_ni(rst_async_ni),
     .rst_no(hw_rst_n)
   );
+
+  // The core halves leave reset only after the highway half has been reset, so
+  // they never synchronise pointers of a highway half whose clock has not run yet.
+  // hw_rst_n falls only with rst_async_ni, which resets the core as well.
+  mdh_sync_2ff u_sync_up (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .async_i(hw_rst_n),
+    .sync_o (lane_up)
+  );
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      lane_rst_n_q <= 1'b0;
+    end else begin
+      lane_rst_n_q <= lane_up;
+    end
+  end
 
   always_ff @(posedge hw_clk_i) begin
     if (!hw_rst_n) begin
@@ -132,7 +152,7 @@ module mdh_hwy_lane
     .wr_ready_o(rx_wr_ready),
     .wr_data_i (rx_wr_data),
     .rd_clk_i  (clk_i),
-    .rd_rst_ni (rst_ni),
+    .rd_rst_ni (lane_rst_n_q),
     .rd_valid_o(rx_valid_o),
     .rd_ready_i(rx_ready_i),
     .rd_data_o (rx_data_o)
@@ -223,7 +243,7 @@ module mdh_hwy_lane
     .wr_ready_o(req_wr_ready),
     .wr_data_i (req_wr_data),
     .rd_clk_i  (clk_i),
-    .rd_rst_ni (rst_ni),
+    .rd_rst_ni (lane_rst_n_q),
     .rd_valid_o(req_valid_o),
     .rd_ready_i(req_ready_i),
     .rd_data_o (req_data_o)
@@ -234,7 +254,7 @@ module mdh_hwy_lane
     .Depth(4)
   ) u_byte_fifo (
     .wr_clk_i  (clk_i),
-    .wr_rst_ni (rst_ni),
+    .wr_rst_ni (lane_rst_n_q),
     .wr_valid_i(byte_valid_i),
     .wr_ready_o(byte_ready_o),
     .wr_data_i (byte_data_i),
@@ -253,13 +273,13 @@ module mdh_hwy_lane
     .Width(3)
   ) u_sync_status (
     .clk_i  (clk_i),
-    .rst_ni (rst_ni),
+    .rst_ni (lane_rst_n_q),
     .async_i({aligned, ufl_tgl_q, fp_err_tgl_q}),
     .sync_o (status_sync)
   );
 
   always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
+    if (!lane_rst_n_q) begin
       ufl_tgl_prev_q    <= 1'b0;
       fp_err_tgl_prev_q <= 1'b0;
     end else begin

@@ -21,7 +21,10 @@ module mdh_hwy_bind;
     .rx_data_i     (rx_data_o),
     .req_valid_i   (req_valid_o),
     .req_ready_i   (req_ready_i),
-    .req_data_i    (req_data_o)
+    .req_data_i    (req_data_o),
+    .byte_ready_i  (byte_ready_o),
+    .lane_up_i     (lane_up),
+    .lane_rst_ni   (lane_rst_n_q)
   );
 
   bind mdh_hwy_bank mdh_hwy_bank_chk u_bank_chk (

@@ -1,5 +1,6 @@
 // Checker bound to mdh_hwy_lane: FIFO pushes never find a full FIFO, transmit
-// bookkeeping invariants, no TXF underflow while ALIGNED, core-side streams hold.
+// bookkeeping invariants, no TXF underflow while ALIGNED, core-side streams hold,
+// core halves leave reset after the highway half and find the FIFOs empty.
 module mdh_hwy_lane_chk
   import mdh_pkg::*;
 (
@@ -23,7 +24,10 @@ module mdh_hwy_lane_chk
   input rx_word_t       rx_data_i,
   input logic           req_valid_i,
   input logic           req_ready_i,
-  input tx_req_t        req_data_i
+  input tx_req_t        req_data_i,
+  input logic           byte_ready_i,
+  input logic           lane_up_i,
+  input logic           lane_rst_ni
 );
   // Bit-clock domain.
   a_rx_no_overflow :
@@ -62,4 +66,16 @@ module mdh_hwy_lane_chk
       req_data_i
   ))
   else $error("transmit request not held while stalled");
+
+  // Reset handshake: the core halves follow lane_up, which follows the highway reset.
+  a_core_rst_after_up :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lane_rst_ni |-> $past(lane_up_i))
+  else $error("a core-side FIFO half left reset before lane_up");
+  // The highway half was reset, so the first pointers synchronised show empty FIFOs
+  // (the first highway push comes eight bit times after its reset).
+  a_core_rst_empty :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $rose(
+      lane_rst_ni
+  ) |-> (!rx_valid_i && !req_valid_i && byte_ready_i) [* 4])
+  else $error("FIFOs not empty when their core halves left reset");
 endmodule
