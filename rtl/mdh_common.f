@@ -44,6 +44,7 @@ rtl/dma/mdh_wbm.sv
 rtl/dma/mdh_dma.sv
 rtl/hwy/mdh_hwy_align.sv
 rtl/hwy/mdh_hwy_lane.sv
+rtl/hwy/mdh_hwy_fill.sv
 rtl/hwy/mdh_hwy_bank.sv
 rtl/map/mdh_tsmap.sv
 rtl/regs/mdh_regs_glob.sv

@@ -18,6 +18,7 @@ package mdh_pkg;
   localparam int unsigned RingIdxW = 12;  // up to 4,096 descriptors
   localparam int unsigned TagW = 6;  // wbm sequence tags (wrap-safe for 4 outstanding + queues)
   localparam int unsigned RegChanW = 10;  // CHAN fields in registers and events
+  localparam int unsigned FrameCycles = 10000;  // core cycles per 125 us line frame at 80 MHz
 
   ////// Highway interface //////
   typedef struct packed {
@@ -31,6 +32,7 @@ package mdh_pkg;
     logic [SlotW-1:0] slot;
     logic             frame_start;
     logic             line_ok;      // the slot will reach the line (aligned and enabled)
+    logic             fill;         // made in the core for a lane that is down: no byte
   } tx_req_t;
 
   ////// Timeslot map //////

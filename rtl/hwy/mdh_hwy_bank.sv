@@ -1,5 +1,6 @@
 // Highway interface: one mdh_hwy_lane per highway, and in the core clock the
-// CLK_LOSS watchdogs, status levels and pulses, and the highway events.
+// CLK_LOSS watchdogs, the streams of lanes that are down (mdh_hwy_fill), status
+// levels and pulses, and the highway events.
 module mdh_hwy_bank
   import mdh_pkg::*;
 #(
@@ -25,10 +26,32 @@ module mdh_hwy_bank
   localparam int unsigned WdW = $clog2(mdh_cfg_pkg::ClkLossCycles);
   localparam logic [WdW-1:0] WdLast = WdW'(mdh_cfg_pkg::ClkLossCycles - 1);
   localparam int unsigned DropW = 8;
+  localparam int unsigned RateW = $clog2(FrameCycles);
+  localparam logic [RateW-1:0] RateSlots = RateW'(mdh_cfg_pkg::NumSlots);
+  localparam logic [RateW-1:0] RateWrap = RateW'(FrameCycles - mdh_cfg_pkg::NumSlots);
 
-  logic [H-1:0] lane_aligned, clk_loss_q, aligned_q;
+  logic [H-1:0] lane_aligned, clk_loss_q, aligned_q, lane_up;
+  logic [H-1:0] lane_rx_valid, lane_rx_ready, lane_req_valid, lane_req_ready;
+  rx_word_t [H-1:0] lane_rx_data;
+  tx_req_t [H-1:0] lane_req_data;
 
-  ////// Lanes //////
+  ////// Nominal timeslot rate: NumSlots ticks per FrameCycles core cycles //////
+  logic [RateW-1:0] rate_q;
+  logic slot_tick;
+
+  assign slot_tick = (rate_q >= RateWrap);
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      rate_q <= '0;
+    end else if (slot_tick) begin
+      rate_q <= rate_q - RateWrap;
+    end else begin
+      rate_q <= rate_q + RateSlots;
+    end
+  end
+
+  ////// Lanes, and their streams while down //////
   for (genvar h = 0; h < H; h++) begin : gen_lane
     mdh_hwy_lane #(
       .TxEnable(TxEnable)
@@ -37,23 +60,46 @@ module mdh_hwy_bank
       .rst_ni,
       .enable_i,
       .force_hunt_i(clk_loss_q[h]),
-      .rx_valid_o  (rx.valid[h]),
-      .rx_ready_i  (rx.ready[h]),
-      .rx_data_o   (rx.data[h]),
-      .req_valid_o (tx.req_valid[h]),
-      .req_ready_i (tx.req_ready[h]),
-      .req_data_o  (tx.req_data[h]),
+      .rx_valid_o  (lane_rx_valid[h]),
+      .rx_ready_i  (lane_rx_ready[h]),
+      .rx_data_o   (lane_rx_data[h]),
+      .req_valid_o (lane_req_valid[h]),
+      .req_ready_i (lane_req_ready[h]),
+      .req_data_o  (lane_req_data[h]),
       .byte_valid_i(tx.byte_valid[h]),
       .byte_ready_o(tx.byte_ready[h]),
       .byte_data_i (tx.byte_data[h]),
       .aligned_o   (lane_aligned[h]),
       .fp_err_o    (fp_err_o[h]),
       .txf_ufl_o   (txf_ufl_o[h]),
+      .lane_up_o   (lane_up[h]),
       .rst_async_ni,
       .hw_clk_i    (hw_clk_i[h]),
       .hw_fp_i     (hw_fp_i[h]),
       .hw_rxd_i    (hw_rxd_i[h]),
       .hw_txd_o    (hw_txd_o[h])
+    );
+
+    mdh_hwy_fill #(
+      .TxEnable(TxEnable)
+    ) u_fill (
+      .clk_i,
+      .rst_ni,
+      .tick_i          (slot_tick),
+      .lane_up_i       (lane_up[h]),
+      .clk_loss_i      (clk_loss_q[h]),
+      .lane_rx_valid_i (lane_rx_valid[h]),
+      .lane_rx_ready_o (lane_rx_ready[h]),
+      .lane_rx_data_i  (lane_rx_data[h]),
+      .lane_req_valid_i(lane_req_valid[h]),
+      .lane_req_ready_o(lane_req_ready[h]),
+      .lane_req_data_i (lane_req_data[h]),
+      .rx_valid_o      (rx.valid[h]),
+      .rx_ready_i      (rx.ready[h]),
+      .rx_data_o       (rx.data[h]),
+      .req_valid_o     (tx.req_valid[h]),
+      .req_ready_i     (tx.req_ready[h]),
+      .req_data_o      (tx.req_data[h])
     );
   end
 
@@ -61,13 +107,14 @@ module mdh_hwy_bank
   // A stopped bit clock delivers no words; CLK_LOSS forces HUNT and ends only with
   // a word sent while not ALIGNED, so the lane has seen the force-hunt by then.
   // The watchdog runs only once a highway has delivered a word: a highway whose
-  // framer has not started yet reads CLK_OK = 0 but raises no CLK_LOSS.
+  // framer has not started yet reads CLK_OK = 0 but raises no CLK_LOSS. It sees
+  // the lane's own words only, never the injected ones.
   logic [H-1:0][WdW-1:0] wd_q;
   logic [H-1:0] loss_set, loss_clr, aligned_d, seen_q;
 
   for (genvar h = 0; h < H; h++) begin : gen_wd
-    assign loss_set[h] = seen_q[h] && !clk_loss_q[h] && !rx.valid[h] && (wd_q[h] == WdLast);
-    assign loss_clr[h] = clk_loss_q[h] && rx.valid[h] && !rx.data[h].aligned;
+    assign loss_set[h] = seen_q[h] && !clk_loss_q[h] && !lane_rx_valid[h] && (wd_q[h] == WdLast);
+    assign loss_clr[h] = clk_loss_q[h] && lane_rx_valid[h] && !lane_rx_data[h].aligned;
 
     always_ff @(posedge clk_i) begin
       if (!rst_ni) begin
@@ -75,8 +122,8 @@ module mdh_hwy_bank
         clk_loss_q[h] <= 1'b0;
         seen_q[h]     <= 1'b0;
       end else begin
-        if (rx.valid[h]) seen_q[h] <= 1'b1;
-        if (rx.valid[h]) begin
+        if (lane_rx_valid[h]) seen_q[h] <= 1'b1;
+        if (lane_rx_valid[h]) begin
           wd_q[h] <= '0;
         end else if (wd_q[h] != WdLast) begin
           wd_q[h] <= wd_q[h] + WdW'(1);

@@ -23,6 +23,7 @@ module mdh_hwy_lane
   output logic           aligned_o,
   output logic           fp_err_o,      // pulse: a bad frame was judged
   output logic           txf_ufl_o,     // pulse: a byte was missing at its load edge
+  output logic           lane_up_o,     // the highway half has been reset
   // Bit-clock domain.
   input  logic           rst_async_ni,
   input  logic           hw_clk_i,
@@ -32,6 +33,7 @@ module mdh_hwy_lane
 );
   localparam int unsigned PosW = SlotW + 3;
   localparam int unsigned PendW = 2;
+  localparam int unsigned ReqW = SlotW + 2;  // tx_req_t without fill: slot, frame_start, line_ok
 
   logic hw_rst_n;
   logic lane_up, lane_rst_n_q;
@@ -64,6 +66,8 @@ module mdh_hwy_lane
       lane_rst_n_q <= lane_up;
     end
   end
+
+  assign lane_up_o = lane_up;
 
   always_ff @(posedge hw_clk_i) begin
     if (!hw_rst_n) begin
@@ -168,7 +172,9 @@ module mdh_hwy_lane
   logic ufl_tgl_q, fp_err_tgl_q;
   logic req_wr_ready, byte_rd_valid;
   logic [7:0] byte_rd_data;
-  tx_req_t req_wr_data;
+  logic [SlotW-1:0] req_slot;
+  logic req_frame_start, req_line_ok;
+  logic [ ReqW-1:0] req_rd_line;
   logic [SlotW-1:0] load_slot;
 
   assign load      = (pos_next[2:0] == 3'd0);
@@ -192,10 +198,10 @@ module mdh_hwy_lane
     end
   end
 
-  assign req_wr_data.slot = load_slot + SlotW'(1);
-  assign req_wr_data.frame_start = (load_slot == SlotW'(mdh_cfg_pkg::NumSlots - 1));
+  assign req_slot = load_slot + SlotW'(1);
+  assign req_frame_start = (load_slot == SlotW'(mdh_cfg_pkg::NumSlots - 1));
   // The engine starts no frame into a slot that will not reach the line.
-  assign req_wr_data.line_ok = aligned_next && enable_s;
+  assign req_line_ok = aligned_next && enable_s;
 
   // Substitute all ones while not ALIGNED, disabled, or with no byte for the slot.
   assign tx_byte = (TxEnable && expect_q && byte_rd_valid && aligned_next && enable_s)
@@ -233,21 +239,29 @@ module mdh_hwy_lane
 
   assign hw_txd_o = txd_q;
 
+  // Requests from the line are never fill requests: the FIFO carries the line fields only.
   mdh_afifo #(
-    .Width($bits(tx_req_t)),
+    .Width(ReqW),
     .Depth(4)
   ) u_req_fifo (
     .wr_clk_i  (hw_clk_i),
     .wr_rst_ni (hw_rst_n),
     .wr_valid_i(push),
     .wr_ready_o(req_wr_ready),
-    .wr_data_i (req_wr_data),
+    .wr_data_i ({req_slot, req_frame_start, req_line_ok}),
     .rd_clk_i  (clk_i),
     .rd_rst_ni (lane_rst_n_q),
     .rd_valid_o(req_valid_o),
     .rd_ready_i(req_ready_i),
-    .rd_data_o (req_data_o)
+    .rd_data_o (req_rd_line)
   );
+
+  assign req_data_o = '{
+          slot: req_rd_line[ReqW-1:2],
+          frame_start: req_rd_line[1],
+          line_ok: req_rd_line[0],
+          fill: 1'b0
+      };
 
   mdh_afifo #(
     .Width(8),

@@ -42,6 +42,7 @@ module mdh_engine_bind;
     .byte_ready_i(hwy.byte_ready),
     .hold_full_i(hold_full),
     .hold_push_i(s2_valid),
+    .fill_out_i(s9_q.valid && !s9_q.tok && s9_q.fill),
     .ev_valid_i(ev.valid),
     .ev_ready_i(ev.ready),
     .ev_data_i(ev.data)

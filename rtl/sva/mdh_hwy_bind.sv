@@ -28,13 +28,25 @@ module mdh_hwy_bind;
   );
 
   bind mdh_hwy_bank mdh_hwy_bank_chk u_bank_chk (
-    .clk_i     (clk_i),
-    .rst_ni    (rst_ni),
-    .ev_valid_i(ev_valid_q),
-    .ev_ready_i(ev.ready),
-    .ev_data_i (ev_q),
-    .ev_drop_i (ev_drop),
-    .fp_err_i  (fp_err_o),
-    .txf_ufl_i (txf_ufl_o)
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .ev_valid_i      (ev_valid_q),
+    .ev_ready_i      (ev.ready),
+    .ev_data_i       (ev_q),
+    .ev_drop_i       (ev_drop),
+    .fp_err_i        (fp_err_o),
+    .txf_ufl_i       (txf_ufl_o),
+    .tick_i          (slot_tick),
+    .lane_up_i       (lane_up),
+    .clk_loss_i      (clk_loss_q),
+    .lane_rx_valid_i (lane_rx_valid),
+    .lane_req_valid_i(lane_req_valid),
+    .rx_valid_i      (rx.valid),
+    .rx_ready_i      (rx.ready),
+    .rx_data_i       (rx.data),
+    .req_valid_i     (tx.req_valid),
+    .req_ready_i     (tx.req_ready),
+    .req_data_i      (tx.req_data),
+    .byte_valid_i    (tx.byte_valid)
   );
 endmodule

@@ -66,6 +66,9 @@ module mdh_hwy_lane_chk
       req_data_i
   ))
   else $error("transmit request not held while stalled");
+  a_req_not_fill :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) req_valid_i |-> !req_data_i.fill)
+  else $error("a fill request from the line");
 
   // Reset handshake: the core halves follow lane_up, which follows the highway reset.
   a_core_rst_after_up :

@@ -1,5 +1,5 @@
 // Checker bound to mdh_tx_engine: no channel twice in T3..T9 (the interlock),
-// one byte per request in order, and held handshakes.
+// one byte per request in order and none for a fill request, and held handshakes.
 module mdh_tx_engine_chk
   import mdh_pkg::*;
 (
@@ -11,6 +11,7 @@ module mdh_tx_engine_chk
   input logic [mdh_cfg_pkg::NumHighways-1:0] byte_ready_i,
   input logic hold_full_i,
   input logic hold_push_i,
+  input logic fill_out_i,  // a fill request leaves T9
   input logic ev_valid_i,
   input logic ev_ready_i,
   input event_t ev_data_i
@@ -32,6 +33,9 @@ module mdh_tx_engine_chk
   a_byte_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (byte_valid_i & ~byte_ready_i) == '0)
   else $error("tx byte FIFO full");
+  a_no_fill_byte :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fill_out_i |-> (byte_valid_i == '0))
+  else $error("tx: a byte pushed for a fill request");
   a_hold_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) hold_push_i |-> !hold_full_i)
   else $error("tx hold buffer overflow");

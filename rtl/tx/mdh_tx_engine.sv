@@ -34,6 +34,7 @@ module mdh_tx_engine
     logic [7:0]       mask;
     logic [3:0]       need;     // popcount of mask
     logic             line_ok;
+    logic             fill;     // request of a lane that is down: no byte to the highway
   } item_t;
 
   ////// Reset sweep //////
@@ -51,6 +52,7 @@ module mdh_tx_engine
 
   ////// T0: issue; T1: map access //////
   logic s0_valid, s0_tok, s0_fs, s0_ok, s1_valid, s1_tok, s1_ok, s2_valid, s2_tok, s2_ok;
+  logic s0_fill, s1_fill, s2_fill;
   cmd_t s0_cmd, s1_cmd, s2_cmd;
   logic [HwyW-1:0] s0_hwy, s1_hwy, s2_hwy;
   logic [SlotW-1:0] s0_slot;
@@ -79,7 +81,8 @@ module mdh_tx_engine
     .hwy_o        (s0_hwy),
     .slot_o       (s0_slot),
     .frame_start_o(s0_fs),
-    .line_ok_o    (s0_ok)
+    .line_ok_o    (s0_ok),
+    .fill_o       (s0_fill)
   );
 
   assign map.req_valid = s0_valid && !s0_tok;
@@ -92,14 +95,16 @@ module mdh_tx_engine
     else {s2_valid, s1_valid} <= {s1_valid, s0_valid};
   end
   always_ff @(posedge clk_i) begin
-    s1_tok <= s0_tok;
-    s1_cmd <= s0_cmd;
-    s1_hwy <= s0_hwy;
-    s1_ok  <= s0_ok;
-    s2_tok <= s1_tok;
-    s2_cmd <= s1_cmd;
-    s2_hwy <= s1_hwy;
-    s2_ok  <= s1_ok;
+    s1_tok  <= s0_tok;
+    s1_cmd  <= s0_cmd;
+    s1_hwy  <= s0_hwy;
+    s1_ok   <= s0_ok;
+    s1_fill <= s0_fill;
+    s2_tok  <= s1_tok;
+    s2_cmd  <= s1_cmd;
+    s2_hwy  <= s1_hwy;
+    s2_ok   <= s1_ok;
+    s2_fill <= s1_fill;
   end
 
   ////// T2: map entry into the hold buffer; same-channel interlock //////
@@ -115,6 +120,7 @@ module mdh_tx_engine
     arrive.op = s2_cmd.op;
     arrive.hwy = s2_hwy;
     arrive.line_ok = s2_ok;
+    arrive.fill = !s2_tok && s2_fill;
     arrive.mask = s2_tok ? 8'h00 : entry.mask;
     arrive.need = 4'($countones(entry.mask));
     arrive.chan = s2_tok ? s2_cmd.chan : entry.chan;
@@ -399,11 +405,12 @@ module mdh_tx_engine
   assign rp_mirror.wr_chan = init_q ? s9_q.chan : sweep_q;
   assign rp_mirror.wr_data = rp_entry;
 
-  // Every request gets exactly one byte, in request order per highway.
+  // Every request from a lane gets exactly one byte, in request order per highway;
+  // a fill request gets none.
   always_comb begin
     hwy.byte_valid = '0;
     for (int h = 0; h < int'(H); h++) hwy.byte_data[h] = s9_byte;
-    if (s9_q.valid && !s9_q.tok) hwy.byte_valid[s9_q.hwy] = 1'b1;
+    if (s9_q.valid && !s9_q.tok && !s9_q.fill) hwy.byte_valid[s9_q.hwy] = 1'b1;
   end
 
   // Service: a word freed with enough space behind it, a frame sent, a stop.

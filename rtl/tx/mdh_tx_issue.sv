@@ -15,7 +15,8 @@ module mdh_tx_issue
   output logic [HwyW-1:0] hwy_o,
   output logic [SlotW-1:0] slot_o,
   output logic frame_start_o,
-  output logic line_ok_o
+  output logic line_ok_o,
+  output logic fill_o  // made in the core for a lane that is down: no byte
 );
   localparam int unsigned H = mdh_cfg_pkg::NumHighways;
 
@@ -60,6 +61,7 @@ module mdh_tx_issue
       slot_o <= hwy.req_data[gnt_idx].slot;
       frame_start_o <= hwy.req_data[gnt_idx].frame_start;
       line_ok_o <= hwy.req_data[gnt_idx].line_ok;
+      fill_o <= hwy.req_data[gnt_idx].fill;
     end
   end
 endmodule

@@ -80,7 +80,7 @@ module tb_mdh_hwy
 
   int unsigned seed, errors;
   longint cycle;
-  int words_al[H], words_ff[H], reqs[H], fp_errs[H], ufls[H], ufl_evs[H];
+  int words_al[H], words_ff[H], reqs[H], fills[H], fp_errs[H], ufls[H], ufl_evs[H];
   int loa_evs[H][$], clk_evs[H][$];
   logic run_ok[H], have_tag[H], clk_ok_prev[H];
   logic [GroupW-1:0] last_group[H];
@@ -147,8 +147,10 @@ module tb_mdh_hwy
         if (rx.valid[h] && rx.ready[h]) check_word(h, rx.data[h]);
         rx.ready[h] <= ($urandom_range(0, 99) < 70);
 
-        // Responder: each request answered after 0..6 cycles with a byte from its slot.
-        if (tx.req_valid[h] && tx.req_ready[h]) begin
+        // Responder: each request answered after 0..6 cycles with a byte from its slot;
+        // fill requests (the bank's own while the lane is down) get no byte.
+        if (tx.req_valid[h] && tx.req_ready[h] && tx.req_data[h].fill) fills[h]++;
+        if (tx.req_valid[h] && tx.req_ready[h] && !tx.req_data[h].fill) begin
           reqs[h]++;
           if (tx.req_data[h].frame_start != (tx.req_data[h].slot == 0))
             fail($sformatf("hwy %0d request frame_start wrong", h));
@@ -224,7 +226,7 @@ module tb_mdh_hwy
     cycle  = 0;
     enable = 1'b1;
     for (int h = 0; h < H; h++) begin
-      {words_al[h], words_ff[h], reqs[h], fp_errs[h], ufls[h], ufl_evs[h]} = '0;
+      {words_al[h], words_ff[h], reqs[h], fills[h], fp_errs[h], ufls[h], ufl_evs[h]} = '0;
       run_ok[h] = 1'b0;
       have_tag[h] = 1'b0;
       clk_ok_prev[h] = 1'b1;
@@ -261,12 +263,16 @@ module tb_mdh_hwy
       if (clk_ok[h] != 1'b1 || aligned[h] != 1'b1) fail($sformatf("hwy %0d not up at the end", h));
       if (words_al[h] < 20 * G || words_ff[h] < 2 * G || (TxOff ? reqs[h] != 0 : reqs[h] < 25 * S))
         fail($sformatf("hwy %0d too little traffic", h));
+      // Odd highways lose their clock: the bank stands in with fill requests meanwhile.
+      if (TxOff ? fills[h] != 0 : (h % 2 == 1 && fills[h] == 0))
+        fail($sformatf("hwy %0d %0d fill requests", h, fills[h]));
       if ((!TxOff && fr_data[h] < 15 * S) || fr_ones[h] < 3 * S)
         fail($sformatf("hwy %0d too few transmit bytes checked", h));
     end
     $display(
         "hwy: %0d highways, hwy 0: %0d aligned words, %0d all-ones words, %0d requests, %0d/%0d tx bytes checked",
         H, words_al[0], words_ff[0], reqs[0], fr_data[0], fr_ones[0]);
+    $display("hwy: hwy 1 (clock stopped): %0d fill requests", fills[1]);
     if (errors == 0) begin
       $display("PASS");
       $finish;

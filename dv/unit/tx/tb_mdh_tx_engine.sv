@@ -168,7 +168,8 @@ module tb_mdh_tx_engine;
           hwy.req_data[h] = '{
               slot: SlotW'(next_slot[h]),
               frame_start: (next_slot[h] == 0),
-              line_ok: 1'b1
+              line_ok: 1'b1,
+              fill: 1'b0
           };
           next_slot[h] = (next_slot[h] + 1) % int'(S);
           req_want[h] = 1'b1;
