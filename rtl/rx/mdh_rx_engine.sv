@@ -80,7 +80,8 @@ module mdh_rx_engine
   mdh_rx_issue u_issue (
     .clk_i,
     .rst_ni,
-    .run_i        (enable_i && init_q),
+    .run_i        (init_q),
+    .enable_i     (enable_i),
     .credit_i     (credit),
     .tok_ok_i     (!tok_in_flight && !tok_fifo_full),
     .words,

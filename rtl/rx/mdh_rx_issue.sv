@@ -1,11 +1,13 @@
 // Receive stage R0: round robin over the highways' receive words and command
-// tokens; unpacks a word into four bytes on consecutive cycles.
+// tokens; unpacks a word into four bytes on consecutive cycles (all ones while
+// CTRL.ENABLE = 0).
 module mdh_rx_issue
   import mdh_pkg::*;
 (
   input logic clk_i,
   input logic rst_ni,
-  input logic run_i,  // enabled and initialised; otherwise words are dropped
+  input logic run_i,  // initialised; before, words are dropped and no token is taken
+  input logic enable_i,  // CTRL.ENABLE; while 0 every byte is issued as 0xFF
   input logic credit_i,  // room downstream for one more byte
   input logic tok_ok_i,  // a token may enter (none in flight)
   mdh_hwy_rx_if.eng words,
@@ -96,7 +98,9 @@ module mdh_rx_issue
     if (issue_byte) begin
       hwy_o <= word_hwy_q;
       slot_o <= {word_q.group, idx_q};
-      byte_o <= word_q.bytes[idx_q];
+      // Disabled: mapped channels see ones as on a highway not aligned, so open frames
+      // close with ABORT and no frame is spliced across the disabled time.
+      byte_o <= enable_i ? word_q.bytes[idx_q] : 8'hFF;
       frame_start_o <= word_q.frame_start && (idx_q == 2'd0);
     end
   end

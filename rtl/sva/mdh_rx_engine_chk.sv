@@ -1,11 +1,16 @@
 // Checker bound to mdh_rx_engine: forwarding against a reference copy of every
-// context, the pool write queue bound, the single-token rule and held events.
+// context, the pool write queue bound, the single-token rule, held events, and
+// R0's input rules (nothing before the sweep ends, all ones while disabled).
 module mdh_rx_engine_chk
   import mdh_pkg::*;
 (
   input logic                clk_i,
   input logic                rst_ni,
   input logic                init_i,       // reset sweep done
+  input logic                enable_i,     // CTRL.ENABLE
+  input logic                s0_valid_i,   // R0 issued an item (registered)
+  input logic                s0_tok_i,
+  input logic    [      7:0] s0_byte_i,
   input logic                s4_valid_i,
   input logic                s4_tok_i,
   input logic    [ChanW-1:0] s4_chan_i,
@@ -77,6 +82,16 @@ module mdh_rx_engine_chk
       ev_data_i
   )))
   else $error("rx event not held while stalled");
+
+  // R0 takes nothing before the sweep ends; while disabled every byte is all ones.
+  a_issue_init :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) s0_valid_i |-> $past(init_i))
+  else $error("rx: an item issued before the reset sweep ended");
+  a_disabled_ones :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) s0_valid_i && !s0_tok_i && !$past(
+      enable_i
+  ) |-> (s0_byte_i == 8'hFF))
+  else $error("rx: a line byte issued while disabled");
 
   logic unused;
   assign unused = &{1'b0, s4_valid_i, s4_chan_i, s4b_valid_i, s5_valid_i, tok_d, s6_ctx_i};
