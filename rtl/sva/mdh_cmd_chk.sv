@@ -96,7 +96,7 @@ module mdh_cmd_chk
   a_ev_type :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       ev_valid |-> ev_data.ev_type == EvCmdDone && !ev_data.fenced && ev_data.info[15:6] == '0
-      && ev_data.info[5:4] != 2'd3 && ev_data.info[2:0] inside {CmdStart, CmdStop, CmdAbort, CmdReset});
+      && ev_data.info[5:4] != 2'd3 && ev_data.info[2:0] inside {CmdStart, CmdStop, CmdAbort, CmdReset, CmdKick});
   a_cmd_op_valid :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       cmd_valid |-> cmd_data.op inside {CmdStart, CmdStop, CmdAbort, CmdReset, CmdKick});
