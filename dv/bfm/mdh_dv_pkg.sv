@@ -135,6 +135,39 @@ package mdh_dv_pkg;
     end
   endfunction
 
+  // ERR rule "<lo hex>:<hi hex>:<r|w|rw>:<count>" or "...:p<probability>": accesses of that kind
+  // in [lo, hi) get ERR, the first count of them or each with the probability (count 0).
+  function automatic void parse_err_rule(input string s, output logic [31:0] lo,
+                                         output logic [31:0] hi, output bit rd, output bit wr,
+                                         output int unsigned count, output real p, output bit ok);
+    string a;
+    string b;
+    string kind;
+    string rest;
+    bit    ok2;
+    rd    = 1'b0;
+    wr    = 1'b0;
+    count = 0;
+    p     = 0.0;
+    split_colon(s, a, rest, ok);
+    if (ok) lo = hex_value(a, ok);
+    split_colon(rest, b, rest, ok2);
+    ok = ok && ok2;
+    if (ok) hi = hex_value(b, ok);
+    split_colon(rest, kind, rest, ok2);
+    ok = ok && ok2 && (kind == "r" || kind == "w" || kind == "rw");
+    rd = kind != "w";
+    wr = kind != "r";
+    if (ok && rest[0] == "p") begin
+      p  = real_value(rest.substr(1, rest.len() - 1), ok);
+      ok = ok && p > 0.0 && p <= 1.0;
+    end else if (ok) begin
+      count = dec_value(rest, ok);
+      ok    = ok && count > 0;
+    end
+    ok = ok && hi > lo;
+  endfunction
+
   // xorshift32: every BFM keeps its own state, so streams do not depend on process order.
   function automatic int unsigned xorshift32(inout int unsigned state);
     state ^= state << 13;

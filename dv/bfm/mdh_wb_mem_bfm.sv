@@ -1,7 +1,6 @@
 // mdh_wb_mem_bfm.sv: host memory as a Wishbone B4 pipelined slave: STALL with probability p per
-// cycle, in-order ACK after a random latency, ERR at chosen words, a checker of the master, and
-// occupancy counters, and held reads (the first read of a word in a window is answered late).
-// The mon_* outputs repeat each response in the cycle it is on the bus.
+// cycle, in-order answers 0..N clocks after acceptance, ERR by word or rule (answer-all or drop
+// mode), held reads, a checker of the master and counters. mon_* repeat each answer on the bus.
 `timescale 1ns / 1ps
 module mdh_wb_mem_bfm #(
   parameter int unsigned AddrW = 32,
@@ -16,7 +15,7 @@ module mdh_wb_mem_bfm #(
   input  logic [     31:0] wb_dat_i,
   input  logic [      3:0] wb_sel_i,
   output logic [     31:0] wb_dat_o,
-  output logic             wb_ack_o,
+  output logic             wb_ack_o,     // gated by CYC: no answer while CYC is low
   output logic             wb_err_o,
   output logic             wb_stall_o,
   output logic             mon_valid_o,
@@ -36,7 +35,8 @@ module mdh_wb_mem_bfm #(
     logic [31:0]      dat;
     logic [3:0]       sel;
     bit               err;
-    longint unsigned  due;  // cycle whose edge drives the response
+    int               rule;  // index of the ERR rule that gave err, or -1
+    longint unsigned  due;   // cycle whose edge drives the response
   } rsp_t;
 
   // Settings; change them only while the master is idle.
@@ -45,6 +45,24 @@ module mdh_wb_mem_bfm #(
   int unsigned ack_max = 1;
   int unsigned rng = 32'h1;
   bit err_word[word_addr_t];
+  // Drop mode: after an ERR nothing more of that cycle is performed or answered, as behind a
+  // crossbar that ends the slave-side cycle at ERR; the master must drop CYC the clock after.
+  // Answer-all mode (0): every accepted beat is answered while CYC stays high.
+  bit err_drop = 1'b0;
+  int unsigned lat_next = 1;  // latency of the next beat accepted, drawn in advance
+  // ERR rules: an access in [lo, hi) of the kind (reads, writes) gets ERR; the first count of them
+  // (count != 0; an ERR the master never saw is given again), or each with probability p.
+  logic [AddrW-1:0] rule_lo[$];
+  logic [AddrW-1:0] rule_hi[$];
+  bit rule_rd[$];
+  bit rule_wr[$];
+  int unsigned rule_count[$];
+  int unsigned rule_left[$];
+  real rule_p[$];
+  int unsigned rule_fired[$];  // ERRs the master has seen
+  int rule_next[$];  // one-word rules chained per word, so a beat looks at its own word only
+  int rule_head[word_addr_t];
+  int rule_wide[$];  // rules over more than one word
   // Held reads: the first read of a word in [lo, hi) is answered hold_cycles later than drawn
   // (answers stay in order, so every later answer waits too); each window fires once.
   logic [AddrW-1:0] hold_lo[$];
@@ -60,8 +78,11 @@ module mdh_wb_mem_bfm #(
   longint unsigned offered = 0;  // cycles with CYC and STB high
   longint unsigned stalled = 0;  // of those, cycles with STALL high
   longint unsigned accepted = 0;
-  longint unsigned responses = 0;
+  longint unsigned responses = 0;  // answers the master has seen
   longint unsigned err_responses = 0;
+  longint unsigned same_clock = 0;  // answers in the clock that accepted the beat
+  longint unsigned aborted = 0;  // answers due when CYC fell (after an ERR)
+  longint unsigned dropped = 0;  // drop mode: answers and beats dropped after an ERR
   longint unsigned uninit_reads = 0;
   longint unsigned first_cyc_cycle = 0;  // cycles before the first one with CYC high
   bit cyc_seen = 1'b0;
@@ -78,13 +99,45 @@ module mdh_wb_mem_bfm #(
 
   function automatic void configure(real stall_prob, int unsigned lat_min, int unsigned lat_max,
                                     int unsigned seed);
-    if (lat_min == 0 || lat_max < lat_min) begin
+    if (lat_max < lat_min) begin
       $fatal(1, "wb_mem: acknowledge latency range [%0d, %0d] invalid", lat_min, lat_max);
     end
-    stall_p = stall_prob;
-    ack_min = lat_min;
-    ack_max = lat_max;
-    rng     = seed_state(seed, 32'h6d656d);
+    stall_p  = stall_prob;
+    ack_min  = lat_min;
+    ack_max  = lat_max;
+    rng      = seed_state(seed, 32'h6d656d);
+    lat_next = draw_latency();
+  endfunction
+
+  function automatic void set_err_drop(bit drop);
+    err_drop = drop;
+  endfunction
+
+  // Accesses in [lo, hi): reads (rd), writes (wr); the first count get ERR, or with count 0 each
+  // with probability p.
+  function automatic void add_err_rule(logic [AddrW-1:0] lo, logic [AddrW-1:0] hi, bit rd, bit wr,
+                                       int unsigned count, real p);
+    rule_lo.push_back(lo);
+    rule_hi.push_back(hi);
+    rule_rd.push_back(rd);
+    rule_wr.push_back(wr);
+    rule_count.push_back(count);
+    rule_left.push_back(count);
+    rule_p.push_back(p);
+    rule_fired.push_back(0);
+    if (hi == lo + 4) begin
+      rule_next.push_back(rule_head.exists(lo[AddrW-1:2]) ? rule_head[lo[AddrW-1:2]] : -1);
+      rule_head[lo[AddrW-1:2]] = rule_lo.size() - 1;
+    end else begin
+      rule_next.push_back(-1);
+      rule_wide.push_back(rule_lo.size() - 1);
+    end
+  endfunction
+
+  function automatic int unsigned rules_fired();
+    int unsigned n = 0;
+    foreach (rule_fired[i]) n += rule_fired[i];
+    return n;
   endfunction
 
   // Every access to this word is answered with ERR and changes nothing.
@@ -160,10 +213,104 @@ module mdh_wb_mem_bfm #(
     end
   endtask
 
-  // The one driving process.
+  function automatic int unsigned draw_latency();
+    return ack_min + xorshift32(rng) % (ack_max - ack_min + 1);
+  endfunction
+
+  // Does rule i give this access ERR? Takes one from its count.
+  function automatic bit rule_hits(int i, bit we, logic [AddrW-1:0] adr);
+    if (adr < rule_lo[i] || adr >= rule_hi[i] || !(we ? rule_wr[i] : rule_rd[i])) return 1'b0;
+    if (rule_count[i] == 0) return real'(xorshift32(rng)) < rule_p[i] * 4294967296.0;
+    if (rule_left[i] == 0) return 1'b0;
+    rule_left[i]--;
+    return 1'b1;
+  endfunction
+
+  // The rule that gives this access ERR (-2: an ERR word), or -1.
+  function automatic int err_of(bit we, logic [AddrW-1:0] adr);
+    int i;
+    if (err_word.exists(adr[AddrW-1:2])) return -2;
+    i = rule_head.exists(adr[AddrW-1:2]) ? rule_head[adr[AddrW-1:2]] : -1;
+    while (i >= 0) begin
+      if (rule_hits(i, we, adr)) return i;
+      i = rule_next[i];
+    end
+    foreach (rule_wide[k]) begin
+      if (rule_hits(rule_wide[k], we, adr)) return rule_wide[k];
+    end
+    return -1;
+  endfunction
+
+  // An ERR the master never saw is given again to the next matching access.
+  function automatic void unsee(rsp_t r);
+    if (r.err && r.rule >= 0 && rule_count[r.rule] != 0) rule_left[r.rule]++;
+  endfunction
+
+  // Index of an unfired hold window holding this read, or -1.
+  function automatic int hold_of(bit we, logic [AddrW-1:0] adr);
+    if (we) return -1;
+    foreach (hold_lo[i]) begin
+      if (!hold_done[i] && adr >= hold_lo[i] && adr < hold_hi[i]) return i;
+    end
+    return -1;
+  endfunction
+
+  // Performs an accepted beat: the write (unless ERR), or the read data.
+  function automatic rsp_t perform(bit we, logic [AddrW-1:0] adr, logic [31:0] dat,
+                                   logic [3:0] sel);
+    rsp_t              r;
+    word_addr_t        w;
+    logic       [31:0] old;
+    w      = adr[AddrW-1:2];
+    r.we   = we;
+    r.adr  = adr;
+    r.sel  = sel;
+    r.rule = err_of(we, adr);
+    r.err  = r.rule != -1;
+    r.dat  = dat;
+    r.due  = 0;
+    if (!r.err && we) begin
+      old = mem.exists(w) ? mem[w] : 32'h0;
+      for (int b = 0; b < 4; b++) begin
+        if (sel[b]) old[8*b+:8] = dat[8*b+:8];
+      end
+      mem[w] = old;
+    end else if (!r.err) begin
+      if (!mem.exists(w)) uninit_reads++;
+      r.dat = mem.exists(w) ? mem[w] : 32'h0;
+    end
+    accepted++;
+    return r;
+  endfunction
+
+  // The one driving process. At the rising edge: what the master saw and offered in the clock
+  // that ends, then the answer of the next clock (latency >= 1). At the falling edge: a beat
+  // offered now with latency 0 is answered in its own clock.
+  logic ack_q = 1'b0;
+  logic err_q = 1'b0;
+  logic mon_q = 1'b0;
+  assign wb_ack_o    = wb_cyc_i && ack_q;
+  assign wb_err_o    = wb_cyc_i && err_q;
+  assign mon_valid_o = wb_cyc_i && mon_q;
+
+  task automatic put_answer(input rsp_t r);
+    ack_q     <= !r.err;
+    err_q     <= r.err;
+    wb_dat_o  <= (r.we || r.err) ? xorshift32(rng) : r.dat;
+    mon_q     <= 1'b1;
+    mon_we_o  <= r.we;
+    mon_adr_o <= r.adr;
+    mon_dat_o <= r.dat;
+    mon_sel_o <= r.sel;
+    mon_err_o <= r.err;
+  endtask
+
   initial begin : drive
-    rsp_t                        rsp_q                                                         [$];
-    longint unsigned             outstanding;  // accepted, response not yet seen by the master
+    rsp_t                        rsp_q                                                       [$];
+    rsp_t                        cur;  // the answer on the bus in this clock
+    bit                          cur_valid;
+    bit                          now_valid;  // cur answers the beat offered in this clock
+    longint unsigned             outstanding;  // accepted, answer not yet seen by the master
     longint unsigned             last_due;
     bit                          out_we;
     bit                          held_valid;  // the request of the cycle before was stalled
@@ -171,11 +318,11 @@ module mdh_wb_mem_bfm #(
     logic            [AddrW-1:0] held_adr;
     logic            [     31:0] held_dat;
     logic            [      3:0] held_sel;
+    bit                          seen;  // the master took cur at this edge
+    bit                          err_last;  // the master took an ERR at the edge before
+    bit                          dropping;  // drop mode: the cycle has ended for the slave
     wb_dat_o    = '0;
-    wb_ack_o    = 1'b0;
-    wb_err_o    = 1'b0;
     wb_stall_o  = 1'b0;
-    mon_valid_o = 1'b0;
     mon_we_o    = 1'b0;
     mon_adr_o   = '0;
     mon_dat_o   = '0;
@@ -189,19 +336,28 @@ module mdh_wb_mem_bfm #(
     held_sel    = '0;
     out_we      = 1'b0;
     held_valid  = 1'b0;
+    cur_valid   = 1'b0;
+    now_valid   = 1'b0;
+    err_last    = 1'b0;
+    dropping    = 1'b0;
     forever begin
       @(posedge clk_i);
       if (!rst_ni) begin
         rsp_q.delete();
         outstanding = 0;
         held_valid  = 1'b0;
-        wb_ack_o    <= 1'b0;
-        wb_err_o    <= 1'b0;
-        wb_stall_o  <= 1'b0;
-        mon_valid_o <= 1'b0;
+        cur_valid   = 1'b0;
+        now_valid   = 1'b0;
+        err_last    = 1'b0;
+        dropping    = 1'b0;
+        ack_q      <= 1'b0;
+        err_q      <= 1'b0;
+        mon_q      <= 1'b0;
+        wb_stall_o <= 1'b0;
         continue;
       end
       cycles++;
+      seen = cur_valid && wb_cyc_i;
       if (wb_cyc_i) begin
         busy_cycles++;
         if (!cyc_seen) begin
@@ -212,15 +368,28 @@ module mdh_wb_mem_bfm #(
       if (wb_stb_i && !wb_cyc_i) begin
         fail("STB without CYC");
       end
-      // A master that drops CYC abandons its responses; the bus rules forbid it here.
-      if (!wb_cyc_i && outstanding != 0) begin
-        fail($sformatf("CYC dropped with %0d responses outstanding", outstanding));
+      // CYC low ends the cycle: answers still due are abandoned (B4). The master may do so only
+      // in the clock after an ERR (the plan's bus abort).
+      if (!wb_cyc_i) begin
+        if (outstanding != 0 && !err_last) begin
+          fail($sformatf("CYC dropped with %0d responses outstanding", outstanding));
+        end
+        if (cur_valid) unsee(cur);
+        foreach (rsp_q[i]) unsee(rsp_q[i]);
+        aborted += outstanding;
         rsp_q.delete();
         outstanding = 0;
+        dropping    = 1'b0;
+      end else if (err_last && err_drop) begin
+        fail("CYC still high the clock after ERR (this memory answers nothing more of the cycle)");
       end
-      // The response of the cycle that ends here has been seen by the master.
-      if (outstanding != 0 && (wb_ack_o || wb_err_o)) begin
-        outstanding--;
+      if (seen) begin
+        responses++;
+        if (cur.err) begin
+          err_responses++;
+          if (cur.rule >= 0) rule_fired[cur.rule]++;
+        end
+        if (!now_valid) outstanding--;
       end
       if (held_valid) begin
         if (!(wb_cyc_i && wb_stb_i)) begin
@@ -231,6 +400,10 @@ module mdh_wb_mem_bfm #(
         end
       end
       held_valid = 1'b0;
+      if (now_valid && !(wb_cyc_i && wb_stb_i && wb_we_i == cur.we && wb_adr_i == cur.adr &&
+                         wb_sel_i == cur.sel && (!cur.we || wb_dat_i == cur.dat))) begin
+        fail($sformatf("request 0x%08x changed in the clock that answered it", cur.adr));
+      end
       if (wb_cyc_i && wb_stb_i) begin
         offered++;
         if (wb_adr_i[1:0] != 2'b00) begin
@@ -247,67 +420,67 @@ module mdh_wb_mem_bfm #(
           held_dat   = wb_dat_i;
           held_sel   = wb_sel_i;
         end else begin
-          rsp_t               r;
-          word_addr_t         w;
-          logic        [31:0] old;
-          int unsigned        lat;
-          w     = wb_adr_i[AddrW-1:2];
-          r.we  = wb_we_i;
-          r.adr = wb_adr_i;
-          r.sel = wb_sel_i;
-          r.err = err_word.exists(w);
-          r.dat = wb_dat_i;
-          if (!r.err && wb_we_i) begin
-            old = mem.exists(w) ? mem[w] : 32'h0;
-            for (int b = 0; b < 4; b++) begin
-              if (wb_sel_i[b]) old[8*b+:8] = wb_dat_i[8*b+:8];
+          if (now_valid) begin
+            if (seen) same_clock++;
+          end else if (dropping) begin
+            dropped++;  // not performed: the slave side of this cycle has ended
+          end else begin
+            rsp_t r;
+            int   h;
+            r = perform(wb_we_i, wb_adr_i, wb_dat_i, wb_sel_i);
+            h = hold_of(wb_we_i, wb_adr_i);
+            // Latency counts edges from acceptance to the edge that samples the response.
+            r.due = cycles + longint'(lat_next) - 1;
+            if (h >= 0) begin
+              hold_done[h] = 1'b1;
+              holds_fired++;
+              r.due += longint'(hold_cycles[h]);
             end
-            mem[w] = old;
-          end else if (!r.err) begin
-            if (!mem.exists(w)) uninit_reads++;
-            r.dat = mem.exists(w) ? mem[w] : 32'h0;
+            if (r.due <= last_due) r.due = last_due + 1;  // in order
+            last_due = r.due;
+            rsp_q.push_back(r);
+            outstanding++;
           end
-          lat   = ack_min + xorshift32(rng) % (ack_max - ack_min + 1);
-          // Latency counts edges from acceptance to the edge that samples the response.
-          r.due = cycles + longint'(lat) - 1;
-          if (!wb_we_i) begin
-            foreach (hold_lo[i]) begin
-              if (!hold_done[i] && wb_adr_i >= hold_lo[i] && wb_adr_i < hold_hi[i]) begin
-                hold_done[i] = 1'b1;
-                holds_fired++;
-                r.due += longint'(hold_cycles[i]);
-              end
-            end
-          end
-          if (r.due <= last_due) r.due = last_due + 1;  // in order
-          last_due = r.due;
-          rsp_q.push_back(r);
-          outstanding++;
-          accepted++;
-          out_we = wb_we_i;
+          out_we   = wb_we_i;
+          lat_next = draw_latency();
         end
       end
-      if (rsp_q.size() != 0 && rsp_q[0].due <= cycles) begin
-        rsp_t r;
-        r = rsp_q.pop_front();
-        wb_ack_o    <= !r.err;
-        wb_err_o    <= r.err;
-        wb_dat_o    <= (r.we || r.err) ? xorshift32(rng) : r.dat;
-        mon_valid_o <= 1'b1;
-        mon_we_o    <= r.we;
-        mon_adr_o   <= r.adr;
-        mon_dat_o   <= r.dat;
-        mon_sel_o   <= r.sel;
-        mon_err_o   <= r.err;
-        responses++;
-        if (r.err) err_responses++;
+      // Drop mode: an ERR ends the slave side of the cycle; nothing due is answered.
+      if (seen && cur.err && err_drop && wb_cyc_i) begin
+        foreach (rsp_q[i]) unsee(rsp_q[i]);
+        dropped += outstanding;
+        rsp_q.delete();
+        outstanding = 0;
+        dropping    = 1'b1;
+      end
+      err_last  = seen && cur.err;
+      cur_valid = 1'b0;
+      now_valid = 1'b0;
+      if (!dropping && rsp_q.size() != 0 && rsp_q[0].due <= cycles) begin
+        cur       = rsp_q.pop_front();
+        cur_valid = 1'b1;
+      end
+      if (cur_valid) begin
+        put_answer(cur);
       end else begin
-        wb_ack_o    <= 1'b0;
-        wb_err_o    <= 1'b0;
-        wb_dat_o    <= xorshift32(rng);  // junk: data are valid only with ACK
-        mon_valid_o <= 1'b0;
+        ack_q    <= 1'b0;
+        err_q    <= 1'b0;
+        wb_dat_o <= xorshift32(rng);  // junk: data are valid only with ACK
+        mon_q    <= 1'b0;
       end
       wb_stall_o <= real'(xorshift32(rng)) < stall_p * 4294967296.0;
+      // Latency 0: ACK or ERR on the clock of STB & !STALL, if nothing older is due.
+      @(negedge clk_i);
+      now_valid = rst_ni && lat_next == 0 && !cur_valid && rsp_q.size() == 0 && !dropping;
+      now_valid = now_valid && wb_cyc_i && wb_stb_i && !wb_stall_o;
+      if (now_valid && hold_of(wb_we_i, wb_adr_i) < 0) begin
+        cur       = perform(wb_we_i, wb_adr_i, wb_dat_i, wb_sel_i);
+        cur_valid = 1'b1;
+        last_due  = cycles;
+        put_answer(cur);
+      end else begin
+        now_valid = 1'b0;
+      end
     end
   end
 

@@ -1,5 +1,6 @@
 // tb_bfm_selftest.sv: self-test of the bus-functional models, no DUT: framer bit period, frame
-// pulses, faults, loopback and files; memory stall ratio, latency and order; both bus checkers.
+// pulses, faults, loopback and files; memory stall ratio, latency (from 0), order, ERR rules and
+// modes; both bus checkers.
 `timescale 1ns / 1ps
 module tb_bfm_selftest;
   import mdh_dv_pkg::*;
@@ -24,6 +25,7 @@ module tb_bfm_selftest;
   localparam int unsigned AckMin = 1;
   localparam int unsigned AckMax = 3;
   localparam logic [19:0] ErrAddr = 20'hFFF00;
+  localparam logic [19:0] RuleAddr = 20'hFFE00;  // writes get ERR twice, reads never
 
   string       dir = "build/bfm_selftest";
   int unsigned errors = 0;
@@ -325,15 +327,27 @@ module tb_bfm_selftest;
     return (i * 32'h0101_0101) ^ 32'hA5C3_0000 ^ (i << 20);
   endfunction
 
-  task automatic check_memory();
-    int unsigned        ids   [$];
-    int unsigned        id;
-    logic        [31:0] dat;
-    bit                 err;
-    int unsigned        bad;
-    real                ratio;
-    u_mem.configure(StallP, AckMin, AckMax, 11);
-    u_mem.add_err_addr(ErrAddr);
+  // One pass of writes then reads with latencies in [lat_min, lat_max]; counters are compared as
+  // differences, so passes may follow each other.
+  task automatic check_memory(int unsigned lat_min, int unsigned lat_max, int unsigned seed);
+    int unsigned            ids   [$];
+    int unsigned            id;
+    logic            [31:0] dat;
+    bit                     err;
+    int unsigned            bad;
+    real                    ratio;
+    longint unsigned        acc0;
+    longint unsigned        rsp0;
+    longint unsigned        err0;
+    longint unsigned        off0;
+    longint unsigned        stl0;
+    u_mem.configure(StallP, lat_min, lat_max, seed);
+    foreach (lat_hist[i]) lat_hist[i] = 0;
+    acc0 = u_mem.accepted;
+    rsp0 = u_mem.responses;
+    err0 = u_mem.err_responses;
+    off0 = u_mem.offered;
+    stl0 = u_mem.stalled;
     for (int unsigned i = 0; i < Beats; i++) begin
       u_host.post(1'b1, 20'(4 * i), pattern(i), 1'b0, "write", id);
     end
@@ -355,31 +369,52 @@ module tb_bfm_selftest;
     u_host.read(20'h0, dat, "read after ERR");
     if (dat != pattern(0)) fail("memory: read after ERR returned the wrong word");
     if (u_mem.peek(ErrAddr) != 32'h0) fail("memory: a write answered ERR changed the word");
-    ratio = u_mem.stall_ratio();
+    ratio = real'(u_mem.stalled - stl0) / real'(u_mem.offered - off0);
     $display("selftest: memory %0d offered, %0d stalled, ratio %0.4f, busy %0d of %0d cycles",
-             u_mem.offered, u_mem.stalled, ratio, u_mem.busy_cycles, u_mem.cycles);
-    $display("selftest: latency histogram 1:%0d 2:%0d 3:%0d 4:%0d 5:%0d 6:%0d 7+:%0d", lat_hist[1],
-             lat_hist[2], lat_hist[3], lat_hist[4], lat_hist[5], lat_hist[6], lat_hist[7]);
+             u_mem.offered - off0, u_mem.stalled - stl0, ratio, u_mem.busy_cycles, u_mem.cycles);
+    $display("selftest: latency histogram 0:%0d 1:%0d 2:%0d 3:%0d 4:%0d 5:%0d 6:%0d 7+:%0d",
+             lat_hist[0], lat_hist[1], lat_hist[2], lat_hist[3], lat_hist[4], lat_hist[5],
+             lat_hist[6], lat_hist[7]);
     if (ratio < StallP - 0.02 || ratio > StallP + 0.02) begin
       fail($sformatf("memory: stall ratio %0.4f outside %0.2f +/- 0.02", ratio, StallP));
     end
-    if (u_mem.offered - u_mem.stalled != u_mem.accepted || u_mem.accepted != 2 * Beats + 3 ||
-        u_mem.responses != u_mem.accepted || u_mem.err_responses != 2) begin
+    if (u_mem.offered - u_mem.stalled != u_mem.accepted || u_mem.accepted - acc0 != 2 * Beats + 3 ||
+        u_mem.responses - rsp0 != u_mem.accepted - acc0 || u_mem.err_responses - err0 != 2) begin
       fail($sformatf(
            "memory: %0d accepted, %0d answered, %0d ERR for %0d requests",
-           u_mem.accepted,
-           u_mem.responses,
-           u_mem.err_responses,
+           u_mem.accepted - acc0,
+           u_mem.responses - rsp0,
+           u_mem.err_responses - err0,
            2 * Beats + 3
            ));
     end
-    if (lat_hist[0] != 0 || lat_hist[AckMin] == 0 || lat_hist[AckMax] == 0) begin
-      fail("memory: latency outside the set range or a bound never drawn");
+    for (int unsigned l = 0; l < 8; l++) begin
+      if ((l < lat_min || l > lat_max) && lat_hist[l] != 0 ||
+          (l == lat_min || l == lat_max) && lat_hist[l] == 0) begin
+        fail($sformatf(
+             "memory: latency %0d drawn %0d times in [%0d, %0d]", l, lat_hist[l], lat_min, lat_max
+             ));
+      end
     end
+    if (lat_min == 0 && u_mem.same_clock == 0) fail("memory: no answer in the accepting clock");
     if (u_host.errors != 0 || u_mem.errors != 0) begin
       fail($sformatf(
            "memory: checkers reported %0d host and %0d memory errors", u_host.errors, u_mem.errors
            ));
+    end
+  endtask
+
+  // A count rule on writes: the first two writes get ERR and change nothing, reads never.
+  task automatic check_err_rule();
+    logic [31:0] dat;
+    u_mem.add_err_rule(RuleAddr, RuleAddr + 20'd4, 1'b0, 1'b1, 2, 0.0);
+    u_host.write_expect_err(RuleAddr, 32'h1111_1111, "rule write 1");
+    u_host.read(RuleAddr, dat, "rule read");
+    u_host.write_expect_err(RuleAddr, 32'h2222_2222, "rule write 2");
+    u_host.write(RuleAddr, 32'h3333_3333, "rule write 3");
+    u_host.read(RuleAddr, dat, "rule read after");
+    if (dat != 32'h3333_3333 || u_mem.rules_fired() != 2) begin
+      fail($sformatf("memory: rule gave %0d ERRs, word 0x%08x", u_mem.rules_fired(), dat));
     end
   endtask
 
@@ -454,6 +489,65 @@ module tb_bfm_selftest;
     end
   endtask
 
+  // Bus aborts at ERR (latency 1). Answer-all: CYC dropped the clock after an ERR abandons the
+  // answers due, legally. Drop: the beat accepted in the ERR clock is performed but not answered,
+  // CYC kept high after the ERR is flagged, beats after it are not performed, and the next cycle
+  // is answered again.
+  task automatic check_err_modes();
+    int unsigned     base_errors;
+    longint unsigned aborted0;
+    longint unsigned dropped0;
+    longint unsigned rsp0;
+    u_mem_chk.configure(0.0, 1, 1, 7);
+    u_mem_chk.add_err_addr(32'h40);
+    raw(0, 0, 0, 0);
+    raw(0, 0, 0, 0);
+    base_errors = u_mem_chk.errors;
+    aborted0 = u_mem_chk.aborted;
+    raw(1, 1, 1, 32'h40);  // answered ERR at the next edge
+    raw(1, 1, 1, 32'h44);  // accepted in the ERR clock
+    raw(0, 0, 0, 0);  // CYC low the clock after the ERR: its answer is abandoned
+    raw(0, 0, 0, 0);
+    if (u_mem_chk.errors != base_errors || u_mem_chk.aborted - aborted0 != 1) begin
+      fail($sformatf(
+           "answer-all: abort after ERR gave %0d errors, %0d abandoned",
+           u_mem_chk.errors - base_errors,
+           u_mem_chk.aborted - aborted0
+           ));
+    end
+    u_mem_chk.set_err_drop(1'b1);
+    dropped0 = u_mem_chk.dropped;
+    raw(1, 1, 1, 32'h40);  // ERR at the next edge
+    raw(1, 1, 1, 32'h48);  // accepted in the ERR clock: performed, not answered
+    raw(1, 1, 1, 32'h4C);  // CYC still high after the ERR (flagged); not performed
+    raw(0, 0, 0, 0);
+    rsp0 = u_mem_chk.responses;
+    raw(1, 1, 1, 32'h50);  // a new cycle is answered
+    raw(1, 0, 1, 32'h50);
+    raw(0, 0, 0, 0);
+    u_mem_chk.set_err_drop(1'b0);
+    if (u_mem_chk.errors - base_errors != 1 || u_mem_chk.dropped - dropped0 != 2 || u_mem_chk.peek(
+            32'h48
+        ) != 32'h48 || u_mem_chk.written(
+            32'h4C
+        ) || u_mem_chk.responses - rsp0 != 1) begin
+      fail($sformatf(
+           "drop: %0d errors of 1, %0d dropped of 2, words 0x%08x 0x%08x, %0d answers of 1",
+           u_mem_chk.errors - base_errors,
+           u_mem_chk.dropped - dropped0,
+           u_mem_chk.peek(
+               32'h48
+           ),
+           u_mem_chk.peek(
+               32'h4C
+           ),
+           u_mem_chk.responses - rsp0
+           ));
+    end else begin
+      $display("selftest: abort after ERR in both modes as specified");
+    end
+  endtask
+
   ////// Sequence //////
 
   initial begin : main
@@ -481,7 +575,11 @@ module tb_bfm_selftest;
     @(negedge clk);
     rst_n = 1'b1;
     check_master_checker();
-    check_memory();
+    check_err_modes();
+    u_mem.add_err_addr(ErrAddr);
+    check_memory(AckMin, AckMax, 11);
+    check_memory(0, AckMax, 12);
+    check_err_rule();
     wait (frames_a > RunFrames && frames_b > RunFrames);
     check_framers();
     if (errors != 0) $fatal(1, "FAIL tb_bfm_selftest: %0d errors", errors);
