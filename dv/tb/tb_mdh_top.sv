@@ -16,6 +16,9 @@ module tb_mdh_top;
   localparam int unsigned EvTxfUfl = 10;
   localparam logic [19:0] EqBaseAddr = 20'h00030;
   localparam logic [19:0] EqSizeAddr = 20'h00034;
+  localparam logic [19:0] EqProdAddr = 20'h00038;
+  localparam logic [19:0] EqLostAddr = 20'h00040;
+  localparam logic [19:0] IrqStatusAddr = 20'h00044;
 
   ////// Signals //////
 
@@ -61,6 +64,7 @@ module tb_mdh_top;
   int unsigned ack_min = 1;
   int unsigned ack_max = 1;
   logic [31:0] err_addrs[$];
+  bit err_drop = 1'b0;  // +err_mode=drop
   logic [31:0] hold_los[$];
   logic [31:0] hold_his[$];
   int unsigned hold_cyc[$];
@@ -99,6 +103,12 @@ module tb_mdh_top;
   longint unsigned overrun_cnt = 0;
   longint unsigned ev_written = 0;  // acknowledged event writes since the start
   longint unsigned ev_slots = 0;  // answered event writes since EQ_BASE/EQ_SIZE were set
+  longint unsigned ev_err_slots = 0;  // of those, answered ERR (holes)
+  realtime last_status[logic [31:2]];  // acknowledge of the last receive status per descriptor
+  bit evq_read = 1'b0;  // the event-queue registers below were read after the drain
+  logic [31:0] eq_prod_rd = '0;
+  logic [31:0] eq_lost_rd = '0;
+  logic [31:0] irq_status_rd = '0;
   longint unsigned ev_type_cnt[16];
   longint unsigned swaps_per_hwy[NumHighways];  // MAP_SWAPPED, both directions
   int unsigned errors = 0;
@@ -251,6 +261,18 @@ module tb_mdh_top;
       ack_max = dec_value(value, ok);
     end else if (key == "err_addr") begin
       err_addrs.push_back(hex_value(value, ok));
+    end else if (key == "err_rule") begin
+      logic        [31:0] lo;
+      logic        [31:0] hi;
+      bit                 rd;
+      bit                 wr;
+      int unsigned        count;
+      real                p;
+      parse_err_rule(value, lo, hi, rd, wr, count, p, ok);
+      if (ok) u_mem.add_err_rule(lo, hi, rd, wr, count, p);
+    end else if (key == "err_mode") begin
+      ok = value == "drop" || value == "answer-all";
+      err_drop = value == "drop";
     end else if (key == "hold") begin
       // <lo hex>:<hi hex>:<cycles>
       split_colon(value, left, right, ok);
@@ -371,6 +393,8 @@ module tb_mdh_top;
     if ($value$plusargs("ack_min=%s", value)) apply_arg({"+ack_min=", value}, "command line");
     if ($value$plusargs("ack_max=%s", value)) apply_arg({"+ack_max=", value}, "command line");
     if ($value$plusargs("err_addr=%s", value)) apply_arg({"+err_addr=", value}, "command line");
+    if ($value$plusargs("err_rule=%s", value)) apply_arg({"+err_rule=", value}, "command line");
+    if ($value$plusargs("err_mode=%s", value)) apply_arg({"+err_mode=", value}, "command line");
     if ($value$plusargs("loopback=%s", value)) apply_arg({"+loopback=", value}, "command line");
     if ($value$plusargs("drain_us=%s", value)) apply_arg({"+drain_us=", value}, "command line");
     if ($value$plusargs("timeout_us=%s", value)) begin
@@ -464,11 +488,13 @@ module tb_mdh_top;
           if (ring_ranges[i].dir == 0) begin
             status_writes++;
             if (mon_dat[20]) overrun_cnt++;
+            last_status[mon_adr[31:2]] = $realtime;
           end
         end
       end
       if (eq_known && mon_adr >= eq_base && mon_adr < eq_base + (32'd4 << eq_size)) begin
         ev_slots++;
+        if (mon_err) ev_err_slots++;
         if (!mon_err) begin
           ev_written++;
           ev_type_cnt[mon_dat[30:27]]++;
@@ -483,11 +509,10 @@ module tb_mdh_top;
   ////// Status after data (requirements: a status only after every data write is acked) //////
 
   // Time of the last acknowledged write of every word, and of the last status write
-  // accepted for every receive descriptor. When a receive status write is accepted,
-  // every word of its frame's data must have been acknowledged since that
-  // descriptor's previous status.
+  // acknowledged for every receive descriptor (a write abandoned by a bus abort is issued
+  // again). When a receive status write is accepted, every word of its frame's data must have
+  // been acknowledged since that descriptor's previous status.
   realtime ack_time[logic [31:2]];
-  realtime last_status[logic [31:2]];
   longint unsigned order_checks = 0;
 
   always @(posedge clk) begin : status_order
@@ -516,7 +541,6 @@ module tb_mdh_top;
             break;
           end
         end
-        last_status[wbm_adr[31:2]] = $realtime;
         order_checks++;
       end
     end
@@ -681,6 +705,18 @@ module tb_mdh_top;
     $fdisplay(fd, "events_written %0d", ev_written);
     $fdisplay(fd, "cycles_total %0d", u_mem.cycles);
     $fdisplay(fd, "bus_errors %0d", u_mem.err_responses);
+    $fdisplay(fd, "err_rules_fired %0d", u_mem.rules_fired());
+    $fdisplay(fd, "same_clock_answers %0d", u_mem.same_clock);
+    $fdisplay(fd, "aborted_answers %0d", u_mem.aborted);
+    $fdisplay(fd, "dropped_after_err %0d", u_mem.dropped);
+    $fdisplay(fd, "ev_slots %0d", ev_slots);
+    $fdisplay(fd, "ev_err_slots %0d", ev_err_slots);
+    if (evq_read) begin
+      $fdisplay(fd, "eq_prod %0d", eq_prod_rd[15:0]);
+      $fdisplay(fd, "eq_prod_gap %0d", (eq_prod_rd[15:0] - 16'(ev_slots)) & 16'hFFFF);
+      $fdisplay(fd, "eq_lost %0d", eq_lost_rd[15:0]);
+      $fdisplay(fd, "irq_bus_err %0d", irq_status_rd[2]);
+    end
     $fdisplay(fd, "holds_fired %0d", u_mem.holds_fired);
     for (int h = 0; h < NumHighways; h++) begin
       $fdisplay(fd, "map_changes_hwy%0d %0d", h, swaps_per_hwy[h]);
@@ -705,6 +741,7 @@ module tb_mdh_top;
     $fdisplay(status_fd, "# ack time (ns), dir, channel, ring index, word 1 written");
     build_ring_ranges();
     u_mem.configure(stall_p, ack_min, ack_max, seed);
+    u_mem.set_err_drop(err_drop);
     foreach (err_addrs[i]) u_mem.add_err_addr(err_addrs[i]);
     if (hold_los.size() != hold_his.size() || hold_los.size() != hold_cyc.size()) begin
       fail("bad +hold setting");
@@ -727,6 +764,12 @@ module tb_mdh_top;
     #(drain_us * 1000.0);
     /* verilator lint_on ZERODLY */
     @(negedge clk);
+    // The event queue after the drain: EQ_PROD against the entries answered on the bus, and
+    // EQ_LOST and IRQ_STATUS.BUS_ERR for the checker.
+    u_host.read(EqProdAddr, eq_prod_rd, "EQ_PROD after the drain");
+    u_host.read(EqLostAddr, eq_lost_rd, "EQ_LOST after the drain");
+    u_host.read(IrqStatusAddr, irq_status_rd, "IRQ_STATUS after the drain");
+    evq_read = 1'b1;
     dump_results();
     if (all_errors() != 0) begin
       $fatal(1, "tb_mdh_top: %0d errors, see ERROR lines", all_errors());
