@@ -15,13 +15,20 @@ BUILD = os.path.join(ROOT, "build")
 VERILATOR = ["verilator", "--binary", "--timing", "--timescale", "1ns/1ps", "-Wno-fatal",
              "-Wno-lint", "-Wno-style", "--assert"]
 
-# Unit testbenches: (name, top module, file list, configuration, plusargs runs).
+# Unit testbenches: (name, top module, file list, configuration, runs); a run is a seed, or
+# (seed, "more plusargs").
+DMA_LAT0 = "+ack_min=0 +ack_max=0"  # each beat answered in its accepting clock unless one is due
+DMA_MIX = "+ack_min=0 +ack_max=3"
+DMA_DROP = "+err_mode=drop +more_errs=1"
 UNITS = [
     ("unit_rx_linecard", "tb_mdh_rx_engine", "dv/unit/rx/tb.f", "linecard", [1, 2, 3]),
     ("unit_rx_minimal", "tb_mdh_rx_engine", "dv/unit/rx/tb.f", "minimal", [4]),
     ("unit_tx_linecard", "tb_mdh_tx_engine", "dv/unit/tx/tb.f", "linecard", [1, 2]),
     ("unit_tx_minimal", "tb_mdh_tx_engine", "dv/unit/tx/tb.f", "minimal", [3]),
-    ("unit_dma_minimal", "tb_mdh_dma", "dv/unit/dma/tb.f", "minimal", [1, 2, 3, 4]),
+    ("unit_dma_minimal", "tb_mdh_dma", "dv/unit/dma/tb.f", "minimal",
+     [1, 2, 3, 4, (5, DMA_LAT0), (6, DMA_LAT0 + " +stall=0"), (7, DMA_MIX),
+      (8, DMA_MIX + " +stall=0.2"), (9, "+more_errs=1"), (10, DMA_DROP), (11, DMA_DROP + " " + DMA_MIX),
+      (12, DMA_DROP + " " + DMA_LAT0 + " +stall=0.1")]),
     ("unit_hwy_linecard", "tb_mdh_hwy", "dv/unit/hwy/tb.f", "linecard", [1, 2]),
     ("unit_hwy_minimal", "tb_mdh_hwy", "dv/unit/hwy/tb.f", "minimal", [3]),
     ("unit_tsmap_linecard", "tb_mdh_tsmap", "dv/unit/tsmap/tb.f", "linecard", [1]),
@@ -157,15 +164,18 @@ def main():
     for name, top, flist, cfg, runs in units:
         if name not in sims:
             continue
-        for seed in runs:
-            unit_jobs.append((name, seed, sims[name]))
+        for r in runs:
+            seed, extra = r if isinstance(r, tuple) else (r, "")
+            unit_jobs.append((name, seed, extra, sims[name]))
 
-    def unit_one(name, seed, simv):
+    def unit_one(name, seed, extra, simv):
+        label = "%s seed %d" % (name, seed) + (" " + extra if extra else "")
         if simv is None:
-            return ("%s seed %d" % (name, seed), False, os.path.join(BUILD, name, "build.log"))
+            return (label, False, os.path.join(BUILD, name, "build.log"))
         log = os.path.join(BUILD, name, "run_seed%d.log" % seed)
-        ok = passed(run([simv, "+seed=%d" % seed, "+verilator+seed+%d" % seed], log), log, "PASS")
-        return ("%s seed %d" % (name, seed), ok, log)
+        ok = passed(run([simv, "+seed=%d" % seed, "+verilator+seed+%d" % seed] + extra.split(),
+                        log), log, "PASS")
+        return (label, ok, log)
 
     with cf.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as ex:
         for label, ok, log in ex.map(lambda j: unit_one(*j), unit_jobs):

@@ -25,4 +25,6 @@ rtl/dma/mdh_dma_tx_done.sv
 rtl/dma/mdh_wbm_rxpf.sv
 rtl/dma/mdh_wbm.sv
 rtl/dma/mdh_dma.sv
+dv/bfm/mdh_dv_pkg.sv
+dv/bfm/mdh_wb_mem_bfm.sv
 dv/unit/dma/tb_mdh_dma.sv

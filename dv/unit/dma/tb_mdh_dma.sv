@@ -1,8 +1,8 @@
 // Build: verilator --binary --timing --timescale 1ns/1ps --assert -j 8 --top-module tb_mdh_dma -Mdir build/tb_mdh_dma -f dv/unit/dma/tb_mdh_dma.f -f dv/unit/dma/tb_mdh_dma_sva.f -o simv
 // Run:   ./build/tb_mdh_dma/simv +seed=1   (minimal configuration; prints PASS or FAIL)
-// Unit test of mdh_bufmgr + mdh_dma, receive direction: a behavioural receive
-// engine fills the pool, a host model keeps the rings, a Wishbone memory with
-// random STALL, ACK latency 1..3 and ERR at chosen addresses checks the master.
+// Unit test of mdh_bufmgr + mdh_dma: behavioural engines fill and drain the pools, a host model
+// keeps the rings, and mdh_wb_mem_bfm (STALL, latency +ack_min..+ack_max from 0, ERR by rule in
+// answer-all or +err_mode=drop mode) checks the master. +more_errs=1 adds errors on channels 4, 6, 7.
 module tb_mdh_dma;
   import mdh_pkg::*;
   import mdh_cfg_pkg::*;
@@ -117,25 +117,44 @@ module tb_mdh_dma;
     end
   end
 
-  ////// Host memory: Wishbone B4 pipelined slave //////
-  logic [31:0] mem[logic [31:0]];
+  ////// Host memory: mdh_wb_mem_bfm, with the bench's view of the answers due //////
   typedef struct {
     bit          we;
     logic [31:0] adr;
     logic [31:0] dat;
     logic [3:0]  sel;
-    longint      due;
-    bit          err;
   } wb_req_t;
-  wb_req_t rq[$];
-  longint last_due = 0;
-  int outstanding = 0;
-  bit prev_stb_stalled = 0;
-  logic [31:0] prev_adr, prev_dat;
-  logic [3:0] prev_sel;
-  bit prev_we, out_we;
-  logic [31:0] err_once[$];  // addresses that fail once
-  int busy_cycles = 0, beats = 0;
+  real stall_p = 0.5;
+  int unsigned ack_min = 1;
+  int unsigned ack_max = 3;
+  bit err_drop = 0;
+  bit more_errs = 0;
+  logic mon_valid, mon_we, mon_err;
+  logic [31:0] mon_adr, mon_dat;
+  logic [3:0] mon_sel;
+  wb_req_t due_q[$];  // accepted beats whose answers are due, in order
+  int busy_cycles = 0;
+
+  mdh_wb_mem_bfm u_mem (
+    .clk_i      (clk),
+    .rst_ni     (rst_n),
+    .wb_cyc_i   (wbm_cyc),
+    .wb_stb_i   (wbm_stb),
+    .wb_we_i    (wbm_we),
+    .wb_adr_i   (wbm_adr),
+    .wb_dat_i   (wbm_dat_o),
+    .wb_sel_i   (wbm_sel),
+    .wb_dat_o   (wbm_dat_i),
+    .wb_ack_o   (wbm_ack),
+    .wb_err_o   (wbm_err),
+    .wb_stall_o (wbm_stall),
+    .mon_valid_o(mon_valid),
+    .mon_we_o   (mon_we),
+    .mon_adr_o  (mon_adr),
+    .mon_dat_o  (mon_dat),
+    .mon_sel_o  (mon_sel),
+    .mon_err_o  (mon_err)
+  );
 
   // Ordering rule bookkeeping: per buffer, data words acknowledged / outstanding.
   int buf_acked[int], buf_pend[int];
@@ -155,83 +174,36 @@ module tb_mdh_dma;
   endfunction
 
   function automatic logic [31:0] mem_rd(logic [31:0] a);
-    return mem.exists(a) ? mem[a] : 32'h0;
+    return u_mem.peek(a);
   endfunction
 
   // Host-side checkers called on memory events (defined below).
   int stat_writes = 0;
 
+  // The memory checks the bus rules; here: CYC only with a beat offered or an answer due
+  // (architecture, mdh_wbm), and the host's view of accepted, answered and abandoned beats.
   always @(posedge clk) begin
-    bit acc;
-    if (!rst_n) begin
-      wbm_stall <= 1'b0;
-      wbm_ack   <= 1'b0;
-      wbm_err   <= 1'b0;
-      wbm_dat_i <= '0;
-    end else begin
-      // Protocol checks of the master.
-      if (wbm_stb && !wbm_cyc) fail("STB without CYC");
-      if (prev_stb_stalled && !(wbm_stb && wbm_adr == prev_adr && wbm_we == prev_we &&
-                                wbm_sel == prev_sel && (!wbm_we || wbm_dat_o == prev_dat)))
-        fail("stalled request not held");
-      if (wbm_cyc != (wbm_stb || outstanding != 0)) fail("CYC high without beat or response");
+    if (rst_n) begin
+      if (wbm_cyc && !wbm_stb && due_q.size() == 0) fail("CYC high without beat or response");
       if (wbm_cyc) busy_cycles++;
-      acc = wbm_stb && !wbm_stall;
-      if (acc) begin
+      if (wbm_cyc && wbm_stb && !wbm_stall) begin
         wb_req_t r;
-        longint  d;
-        if (outstanding != 0 && wbm_we != out_we) fail("WE changed with responses outstanding");
-        if (wbm_adr[1:0] != 2'b00) fail("unaligned address");
-        r.we  = wbm_we;
-        r.adr = wbm_adr;
-        r.dat = wbm_dat_o;
-        r.sel = wbm_sel;
-        r.err = is_err(wbm_adr);
-        foreach (err_once[i]) begin
-          if (err_once[i] == wbm_adr) begin
-            r.err = 1;
-            err_once.delete(i);
-            break;
-          end
-        end
-        d = cycle + 1 + longint'($urandom_range(2, 0));
-        if (d <= last_due) d = last_due + 1;
-        r.due = d;
-        last_due = d;
-        rq.push_back(r);
-        out_we = wbm_we;
-        beats++;
+        r = '{we: wbm_we, adr: wbm_adr, dat: wbm_dat_o, sel: wbm_sel};
+        due_q.push_back(r);
         if (wbm_we) on_accept_write(r);
       end
-      // Responses count when the master sees them.
-      outstanding = outstanding + (acc ? 1 : 0) - ((wbm_ack || wbm_err) ? 1 : 0);
-      prev_stb_stalled = wbm_stb && wbm_stall;
-      prev_adr = wbm_adr;
-      prev_we = wbm_we;
-      prev_sel = wbm_sel;
-      prev_dat = wbm_dat_o;
-      // Next cycle's stall and response.
-      wbm_stall <= ($urandom_range(1, 0) == 1);
-      wbm_ack   <= 1'b0;
-      wbm_err   <= 1'b0;
-      if (rq.size() != 0 && rq[0].due <= cycle + 1) begin
+      if (mon_valid) begin
         wb_req_t r;
-        r = rq.pop_front();
-        if (r.err) begin
-          wbm_err <= 1'b1;
-          on_error(r);
-        end else begin
-          wbm_ack <= 1'b1;
-          if (r.we) begin
-            logic [31:0] o;
-            o = mem_rd(r.adr);
-            for (int b = 0; b < 4; b++) if (r.sel[b]) o[8*b+:8] = r.dat[8*b+:8];
-            mem[r.adr] = o;
-            on_ack_write(r);
-          end else begin
-            wbm_dat_i <= mem_rd(r.adr);
-          end
-        end
+        r = due_q.pop_front();
+        if (r.adr != mon_adr) fail($sformatf("answer for %h, expected %h", mon_adr, r.adr));
+        if (mon_err) on_error(r);
+        else if (r.we) on_ack_write(r);
+      end
+      // CYC low: the answers still due are abandoned (a bus abort after ERR); they come again.
+      if (!wbm_cyc) begin
+        foreach (due_q[i])
+        if (due_q[i].we && is_buf(due_q[i].adr)) buf_pend[buf_id(due_q[i].adr)]--;
+        due_q.delete();
       end
     end
   end
@@ -402,8 +374,8 @@ module tb_mdh_dma;
     d_armed[c][i] = 1;
     buf_acked[buf_id(b)] = 0;
     buf_pend[buf_id(b)] = 0;
-    mem[desc_addr(c, i)] = b;
-    mem[desc_addr(c, i)+4] = 32'h8000_0000 | 32'(sz);
+    u_mem.preload(desc_addr(c, i), b);
+    u_mem.preload(desc_addr(c, i) + 4, 32'h8000_0000 | 32'(sz));
   endtask
 
   function automatic int ring_of(logic [31:0] a, output int i, output bit st);
@@ -629,12 +601,12 @@ module tb_mdh_dma;
       logic [31:0] x;
       x = '0;
       for (int k = 0; k < 4; k++) if (4 * w + k < len) x[8*k+:8] = f[4*w+k];
-      mem[b+32'(4*w)] = x;
+      u_mem.preload(b + 32'(4 * w), x);
     end
     tx_exp[c].push_back(f);
     tx_given[c]++;
-    mem[TxRingBase+32'(256*c+8*i)]   = b;
-    mem[TxRingBase+32'(256*c+8*i+4)] = 32'h8000_0000 | 32'(len);
+    u_mem.preload(TxRingBase + 32'(256 * c + 8 * i), b);
+    u_mem.preload(TxRingBase + 32'(256 * c + 8 * i + 4), 32'h8000_0000 | 32'(len));
   endtask
 
   // A write-back lands: descriptors return in ring order, after their frame left.
@@ -751,7 +723,7 @@ module tb_mdh_dma;
         w.dep_tag = e.fence_tag;
         // One event write fails, to check done_err.
         if (ev_written == 10) begin
-          err_once.push_back(w.addr);
+          u_mem.add_err_rule(w.addr, w.addr + 4, 1'b1, 1'b1, 1, 0.0);
           ev_exp_err.push_back(1);
           ev_err_exp++;
         end else begin
@@ -799,8 +771,10 @@ module tb_mdh_dma;
     k = r.dat[26] ? $sformatf("t%0d.%0d", c, i) : $sformatf("%0d.%0d", c, i);
     if (!ev_seen.exists(k)) ev_seen[k] = 0;
     ev_seen[k]++;
-    if (!st_acked.exists(k) || st_acked[k] < ev_seen[k])
+    if (!st_acked.exists(k) || st_acked[k] < ev_seen[k]) begin
       fail($sformatf("FRAME_DONE ch%0d idx%0d written before its status", c, i));
+      ev_seen[k] = st_acked.exists(k) ? st_acked[k] : 0;  // report each one once
+    end
   endtask
 
   ////// Register window //////
@@ -942,7 +916,14 @@ module tb_mdh_dma;
     logic [31:0] q;
     void'($value$plusargs("seed=%d", seed));
     void'($value$plusargs("trace=%d", trace_ch));
+    void'($value$plusargs("stall=%f", stall_p));
+    void'($value$plusargs("ack_min=%d", ack_min));
+    void'($value$plusargs("ack_max=%d", ack_max));
+    void'($value$plusargs("more_errs=%d", more_errs));
+    if ($test$plusargs("err_mode=drop")) err_drop = 1;
     void'($urandom(seed));
+    u_mem.configure(stall_p, ack_min, ack_max, seed);
+    u_mem.set_err_drop(err_drop);
     dma_bus.req = 1'b0;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
@@ -951,8 +932,17 @@ module tb_mdh_dma;
       configure(c);
       init_ring(c);
     end
-    // The status write of channel 5, index 3, fails once.
-    err_once.push_back(desc_addr(5, 3) + 4);
+    // Every access to ErrBase fails (channel 3's seventh buffer); the first access to word 1 of
+    // channel 5's descriptor 3 (its fetch) fails once.
+    u_mem.add_err_rule(ErrBase, ErrBase + 32'h1000, 1'b1, 1'b1, 0, 1.0);
+    u_mem.add_err_rule(desc_addr(5, 3) + 4, desc_addr(5, 3) + 8, 1'b1, 1'b1, 1, 0.0);
+    if (more_errs) begin
+      // A status write (not the fetch) of channel 4, a descriptor fetch of channel 6, and 5 %
+      // of every ring access of channel 7.
+      u_mem.add_err_rule(desc_addr(4, 2) + 4, desc_addr(4, 2) + 8, 1'b0, 1'b1, 1, 0.0);
+      u_mem.add_err_rule(desc_addr(6, 3), desc_addr(6, 3) + 4, 1'b1, 1'b0, 1, 0.0);
+      u_mem.add_err_rule(desc_addr(7, 0), desc_addr(7, 0) + 256, 1'b1, 1'b1, 0, 0.05);
+    end
     for (int c = 0; c < NCh; c++) send_cmd(DmaStart, c);
     // Transmit: same regions in the transmit pool, rings of 4 frames.
     for (int c = 0; c < NCh; c++) begin
@@ -1042,17 +1032,28 @@ module tb_mdh_dma;
                tx_wb[c]);
       if (tx_given[c] != TxFramesPerCh || tx_done[c] != TxFramesPerCh || tx_wb[c] != TxFramesPerCh)
         fail($sformatf("ch%0d transmit frame count", c));
-      if ((c != 3 && c != 5) && (lost[c] != 0 || ev_buserr[c] != 0))
+      if (!(c == 3 || c == 5 || more_errs && (c == 4 || c == 6 || c == 7)) &&
+          (lost[c] != 0 || ev_buserr[c] != 0))
         fail($sformatf("ch%0d lost frames without an error of its own", c));
     end
     if (ev_buserr[3] == 0 || ev_buserr[5] == 0) fail("injected bus errors not reported");
+    if (more_errs && (ev_buserr[4] == 0 || ev_buserr[6] == 0))
+      fail("injected bus errors of channels 4 and 6 not reported");
+    // What the run claims to exercise: answers in the accepting clock, answers dropped at ERR.
+    $display(
+        "memory: %0d beats, %0d answers in the accepting clock, %0d ERR, %0d abandoned at CYC low, %0d dropped after ERR",
+        u_mem.accepted, u_mem.same_clock, u_mem.err_responses, u_mem.aborted, u_mem.dropped);
+    if (ack_min == 0 && u_mem.same_clock < 1000)
+      fail($sformatf("only %0d answers in the accepting clock", u_mem.same_clock));
+    if (err_drop && u_mem.dropped == 0) fail("drop mode: no answer dropped after an ERR");
+    errors += u_mem.errors;
     if (ev_done != ev_written)
       fail($sformatf("event writes %0d, results %0d", ev_written, ev_done));
     if (ev_err_got != ev_err_exp) fail("event write ERR not reported");
     if (cmd_sent != cmd_done_n)
       fail($sformatf("commands %0d, completions %0d", cmd_sent, cmd_done_n));
     $display("cycles %0d busy %0d beats %0d status %0d events %0d (frame %0d empty %0d) resets %0d",
-             cycle, busy_cycles, beats, stat_writes, ev_n, ev_frame, ev_empty, resets);
+             cycle, busy_cycles, u_mem.accepted, stat_writes, ev_n, ev_frame, ev_empty, resets);
     if (errors == 0) $display("PASS");
     else $display("FAIL: %0d errors", errors);
     if (errors != 0) $fatal(1, "%0d errors", errors);
