@@ -172,6 +172,9 @@ def expand(name, config, raw=None):
     sc.stall = host.get('stall', 0.5)
     sc.ack_min = host.get('ack_min', 1)
     sc.ack_max = host.get('ack_max', 3)
+    sc.err_mode = host.get('err_mode', 'answer-all')
+    if sc.err_mode not in ('answer-all', 'drop') or not 0 <= sc.ack_min <= sc.ack_max:
+        raise CaseError('host: err_mode answer-all or drop, 0 <= ack_min <= ack_max')
     framer = spec.get('framer', {})
     sc.loopback = bool(framer.get('loopback', False))
     sc.ppm = {}
@@ -190,7 +193,15 @@ def expand(name, config, raw=None):
     sc.targets = spec.get('targets', {})
     sc.swap_all = spec.get('swap_all', True)
     sc.prog = spec.get('prog', [])
-    sc.bus_errors = spec.get('bus_errors', [])
+    sc.bus_errors = [dict(b) for b in spec.get('bus_errors', [])]
+    sc.event_errors = spec.get('event_errors', {})
+    # bus-error randoms on their own stream, so errors do not move the traffic
+    sc.err_rng = random.Random('%s/%s/%d/bus_errors' % (name, config, sc.seed))
+    sc.ev_bounds = []
+    sc.rx_bounds = {}
+    sc.rx_ring_need = {}
+    sc.tx_bounds = {}
+    sc.tx_wb_bounds = {}
     sc.underruns = spec.get('underruns', [])
     sc.refills = spec.get('refills', [])
     sc.rx_substitute = spec.get('rx_substitute', [])
@@ -274,7 +285,33 @@ def expand(name, config, raw=None):
             elif 'frames_gen' in cmd:
                 cmd['frames_bytes'] = tx_frames(o, None, cmd['frames_gen'], sc, rng, own=False)
     allocate_pools(sc)
+    if spec.get('bus_err_random'):
+        sc.bus_errors += gen_bus_errors(spec['bus_err_random'], sc)
+    for b in sc.bus_errors:
+        if b.get('kind') not in ('data', 'desc', 'status') or b.get('dir') not in ('rx', 'tx') \
+                or ('frame' in b) == ('at' in b):
+            raise CaseError('bus error %s: dir rx/tx, kind data/desc/status, frame or at' % b)
+        # the first entries (data or descriptor at a frame) keep +err_addr and a ring that ends
+        # at the failing descriptor; the others are memory rules on one word's first access
+        b['rule'] = 'at' in b or 'word' in b or b['kind'] == 'status'
     return sc
+
+
+def gen_bus_errors(g, sc):
+    """Each used channel and direction gets, with probability share, one bus error of a kind
+    drawn by weight at a random point of its frames (resolved by the model), on a random word."""
+    rng = sc.err_rng
+    kinds = g.get('kinds', {'data': 1, 'desc': 1, 'status': 1})
+    keys = sorted(kinds)
+    out = []
+    for c, o in sorted(sc.chans.items()):
+        for d, cap in (('rx', sc.rx_cap), ('tx', sc.tx_cap)):
+            if o[d] is None or c not in cap or not o[d]['frames'] or \
+                    rng.random() >= g.get('share', 0.5):
+                continue
+            kind = rng.choices(keys, [kinds[k] for k in keys])[0]
+            out.append({'dir': d, 'chan': c, 'kind': kind, 'at': rng.random(), 'word': 'random'})
+    return out
 
 
 def randomise_settings(o, rng):

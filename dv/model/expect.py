@@ -11,6 +11,7 @@ EV_FRAME_DONE, EV_RING_EMPTY, EV_UNDERRUN, EV_LOST, EV_BUS_ERR, EV_CMD_DONE, \
     EV_MAP_SWAPPED, EV_LOA, EV_CLK_LOSS, EV_TXF_UFL, EV_OVERFLOW = range(1, 12)
 OPS = {'start': 1, 'stop': 2, 'abort': 3, 'reset': 4, 'kick': 5}
 DIRS = {'rx': 0, 'tx': 1}
+BUS_ERR_INFO = {'data': 0, 'desc': 1, 'status': 2}   # registers.rst, BUS_ERR INFO [1:0]
 
 
 def frame_at(cap, index):
@@ -415,6 +416,88 @@ def rx_epoch_parks(sc, c, epochs, n_epochs, err, cuts=()):
     return parks
 
 
+# --- bus errors ------------------------------------------------------------------------
+#
+# One transfer of a channel and direction gets ERR (the memory's rule: its first access).
+# architecture.rst (DMA engine) fixes what stops: the channel's error bit cancels its queued
+# work and fenced writes, the DMA holds a current and a next descriptor only, status and
+# write-back writes go out in order. What was still queued when the error came is timing: a
+# status, write-back or event of a frame counts as certain only if it ended two line frames
+# before the earliest time of the failing transfer. The check accepts every count in between.
+
+def err_point(b, n, stored=None):
+    """Frame index of the error (case 'frame', or 'at' a fraction of the n frames); a data
+    error needs a frame with data."""
+    if n == 0:
+        raise CaseError('bus error on %s channel %d without frames' % (b['dir'], b['chan']))
+    k = b['frame'] if 'frame' in b else min(n - 1, int(b['at'] * n))
+    if b['kind'] == 'data' and stored is not None:
+        k = next((i for i in list(range(k, n)) + list(range(k - 1, -1, -1)) if stored[i]), None)
+        if k is None:
+            raise CaseError('data error on channel %d: no frame with data' % b['chan'])
+    if not 0 <= k < n:
+        raise CaseError('bus error on %s channel %d: no frame %d' % (b['dir'], b['chan'], k))
+    b['frame'] = k
+    return k
+
+
+def err_word(sc, b, words, limit=None):
+    w = b.get('word', 0)
+    if w == 'random':
+        w = sc.err_rng.randrange(min(words, limit or words))
+    if not 0 <= w < words:
+        raise CaseError('data error on channel %d: word %d of %d' % (b['chan'], w, words))
+    b['word'] = w
+    return w
+
+
+def rx_error_plan(sc, c, b, frames, buf):
+    """Receive channel c with the error b, epoch 0 frames: ring entries kept (hi), the
+    certain ones (lo), certain FRAME_DONEs, possible ring-empty park and LOST frames (the engine
+    fills the pool the stopped DMA no longer drains; a frame finds no room only behind one
+    that is not drained)."""
+    rx = sc.chans[c]['rx']
+    cap = sc.rx_cap[c]
+    n = len(frames)
+    stored = [min(hdlc.frame_fields(fr, rx['fcs'], rx['max_len'])['stored'], buf)
+              for fr in frames]
+    k = err_point(b, n, stored)
+
+    def certain(t):
+        return sum(1 for fr in frames
+                   if fr.end + margin_bits(cap, frame_at(cap, fr.end)) <= t)
+
+    plan = {'park': 0}
+    if b['kind'] == 'data':
+        # word w is on the bus only after its octets are on the line
+        w = err_word(sc, b, (stored[k] + 3) // 4)
+        plan['lo'] = plan['fd_lo'] = min(k, certain(frames[k].first + 32 * w))
+        plan['hi'], first_lost = k, k + 1
+    elif b['kind'] == 'desc':
+        # descriptor k is fetched once k - 1 is current: after frame k - 2's status word
+        plan['lo'] = plan['fd_lo'] = min(k, certain(frames[k - 2].end)) if k >= 2 else 0
+        plan['hi'], first_lost = k, max(k, 1)
+    elif b['kind'] == 'status':
+        # status writes go out in order: every earlier one was answered before this ERR
+        plan['lo'] = plan['hi'] = k
+        plan['fd_lo'] = min(k, certain(frames[k].end))
+        first_lost = k + 2
+        # the DMA may run through the rest of the ring before the ERR comes back
+        last = frames[-1].end
+        plan['park'] = int(last <= frames[k].end + margin_bits(cap, frame_at(cap, last)))
+    else:
+        raise CaseError('unknown bus error kind %s' % b['kind'])
+    plan['lost'] = [frame_time(cap, fr.end) for fr in frames[first_lost:]]
+    plan['t'] = frame_time(cap, frames[k].end)
+    return plan
+
+
+def add_bound(sc, key, lo, hi, link=None):
+    """Events of one (type, dir, chan): of the first hi expected, those past lo may be
+    missing, as a suffix of the hi; link caps hi at what the ring or write-backs show."""
+    sc.ev_bounds.append([key[0], key[1], key[2], lo, hi, link])
+
+
 def rx_expect(sc, decoded, alt=None, cuts=None):
     """Expected rings (per channel, per epoch) and receive events."""
     rings = {}
@@ -436,14 +519,28 @@ def rx_expect(sc, decoded, alt=None, cuts=None):
             pool, parks = pool_model([fr for _, fr in tagged], o, sc, refill_idx)
         else:
             pool, parks = [(None, False)] * len(tagged), None
+        # buffer size and truncation
+        lens = [hdlc.frame_fields(fr, rx['fcs'], rx['max_len'])['stored'] for _, fr in tagged]
+        buf = rx['buf'] if rx['buf'] is not None else max([4] + [(n + 3) & ~3 for n in lens])
+        buf = min(buf & ~3, 16380)
+        rx['buf_size'] = buf
         err = [b for b in sc.bus_errors if b['dir'] == 'rx' and b['chan'] == c]
         stop_at = None
         if err:
+            if pooled or len(err) > 1:
+                raise CaseError('rx channel %d: one bus error, no pool model' % c)
             b = err[0]
-            stop_at = b['frame'] if b['kind'] == 'data' else 0
-            if b['kind'] == 'desc' and b['frame'] != 0:
-                raise CaseError('descriptor errors only on the first descriptor')
-            events.append((EV_BUS_ERR, 0, c, 0 if b['kind'] == 'data' else 1, 0.0))
+            e0 = [fr for e, fr in tagged if e == 0]
+            plan = rx_error_plan(sc, c, b, e0, buf)
+            stop_at = plan['hi']
+            if b['rule']:
+                sc.rx_ring_need[c] = len(e0)   # the ring gives every frame its descriptor
+            events.append((EV_BUS_ERR, 0, c, BUS_ERR_INFO[b['kind']], plan['t']))
+            events.extend((EV_LOST, 0, c, 0, t) for t in plan['lost'])
+            add_bound(sc, (EV_LOST, 0, c), 0, len(plan['lost']))
+            if plan['park']:
+                events.append((EV_RING_EMPTY, 0, c, 0, plan['t'] + 0.01))
+            add_bound(sc, (EV_RING_EMPTY, 0, c), 0, plan['park'])
         epochs = {}
         ordinal = 0
         for i, (epoch, fr) in enumerate(tagged):
@@ -483,11 +580,13 @@ def rx_expect(sc, decoded, alt=None, cuts=None):
             parks = rx_epoch_parks(sc, c, epochs, n_epochs, err, (cuts or {}).get(c, ()))
         for pos in parks:
             events.append((EV_RING_EMPTY, 0, c, 0, frame_time(cap, pos) + 0.01))
-        # buffer size and truncation
-        lens = [hdlc.frame_fields(fr, rx['fcs'], rx['max_len'])['stored'] for _, fr in tagged]
-        buf = rx['buf'] if rx['buf'] is not None else max([4] + [(n + 3) & ~3 for n in lens])
-        buf = min(buf & ~3, 16380)
-        rx['buf_size'] = buf
+        if err:
+            last = n_epochs == 1                # the erring ring is the one dumped
+            if last:
+                sc.rx_bounds[c] = (plan['lo'], plan['hi'])
+            if rx['frame_ev']:
+                add_bound(sc, (EV_FRAME_DONE, 0, c), plan['fd_lo'], plan['hi'],
+                          'rx' if last else None)
         rings[c] = []
         for e in range(n_epochs):
             ents = []
@@ -761,12 +860,11 @@ def tx_expect(sc):
         tl.finish(tl.cap[sc.nframes - 2])
         errs = [b for b in sc.bus_errors if b['dir'] == 'tx' and b['chan'] == c]
         if errs:
-            b = errs[0]
-            if b['frame'] != 0:
-                raise CaseError('transmit bus errors only on the first frame')
-            tl.out = []
-            tl.dry = []
-            events.append((EV_BUS_ERR, 1, c, 0 if b['kind'] == 'data' else 1, 0.0))
+            if len(errs) > 1 or any(cmd['chan'] == c and cmd.get('dir') == 'tx'
+                                    for cmd in sc.cmds):
+                raise CaseError('tx channel %d: one bus error, no commands' % c)
+            t = tx_error_plan(sc, tl, errs[0])
+            events.append((EV_BUS_ERR, 1, c, BUS_ERR_INFO[errs[0]['kind']], t))
         for it in tl.out:
             if it['wb'] and tl.tx['frame_ev']:
                 events.append((EV_FRAME_DONE, 1, c, it['index'],
@@ -774,6 +872,81 @@ def tx_expect(sc):
         for pos in tl.dry:
             events.append((EV_RING_EMPTY, 1, c, 0, frame_time(tl.cap, pos)))
     return timelines, events
+
+
+def tx_error_plan(sc, tl, b):
+    """Transmit channel with the error b: frames on the line (those wholly read before the
+    error, every earlier one at least; a frame partly in the pool starts only with half the
+    region there, architecture Between frames, and then ends in an underrun abort),
+    write-backs and FRAME_DONEs. Trims tl.out to the most frames possible, each written back
+    up to the most write-backs possible, and returns the error's line frame."""
+    c = tl.o['chan']
+    items = [it for it in tl.out if it['kind'] == 'frame']
+    n = len(items)
+    region = tl.region_bytes // 4
+    half = region // 2
+    words = [1 + (len(it['payload']) + 3) // 4 for it in items]   # header and data words
+    k = err_point(b, n)
+
+    def margin(t):
+        return margin_bits(tl.cap, frame_at(tl.cap, t))
+
+    def read_time(pos):
+        # the DMA reads stream word pos only into free pool space: once the engine has
+        # taken word pos - region, at the earliest when that word's frame starts
+        x, acc = pos - region, 0
+        for i, wd in enumerate(words):
+            if x < acc + wd:
+                return items[i]['s'] - margin(items[i]['s']) if x >= 0 else 0
+            acc += wd
+        return items[-1]['e']
+
+    def sent_before(t):
+        return sum(1 for it in items if it['e'] + margin(it['e']) <= t)
+
+    bound = {'abort_at': [], 'abort_need': []}
+    fd_lo = None
+    park = 0
+    if b['kind'] == 'data':
+        # a random word stays where the abort is not certain (the ideal device sends none)
+        w = err_word(sc, b, (len(items[k]['payload']) + 3) // 4, half + 16)
+        bound['lo'] = bound['hi'] = k
+        wb_lo, wb_hi = min(k, sent_before(read_time(sum(words[:k]) + 1 + w))), k
+        # frame k's header and words before w may reach half the region; those before the
+        # failing burst (16 words at most) are in the pool for sure
+        if 1 + w >= half - 1:
+            bound['abort_at'] = [k]
+        if max(0, w - 15) + 1 >= half + 2:
+            bound['abort_need'] = [k]
+    elif b['kind'] == 'desc':
+        # descriptor k is read once k - 1 is current: frame k - 2 wholly read
+        bound['lo'], bound['hi'] = max(0, k - 1), k
+        wb_lo = min(k - 1, sent_before(read_time(sum(words[:k - 1])))) if k >= 1 else 0
+        wb_hi = k
+        if k >= 1 and words[k - 1] >= half - 1:
+            bound['abort_at'] = [k - 1]
+    elif b['kind'] == 'status':
+        # write-backs go out in ring order, each after its frame was sent
+        bound['lo'], bound['hi'] = k + 1, n
+        wb_lo = wb_hi = k
+        fd_lo = min(k, sent_before(items[k]['e']))
+        bound['abort_at'] = [m for m in range(k + 1, n) if words[m] >= half - 1]
+        park = int(sum(words[k + 1:]) <= region + 16)
+    else:
+        raise CaseError('unknown bus error kind %s' % b['kind'])
+    if bound['abort_need'] and k >= n:
+        raise CaseError('tx channel %d: abort required after the last frame' % c)
+    tl.out = items[:bound['hi']]
+    for i, it in enumerate(tl.out):
+        it['wb'] = i < wb_hi
+    tl.dry = tl.dry[-1:] if park else []
+    sc.tx_bounds[c] = bound
+    sc.tx_wb_bounds[c] = (wb_lo, wb_hi)
+    if tl.tx['frame_ev']:
+        add_bound(sc, (EV_FRAME_DONE, 1, c), wb_lo if fd_lo is None else fd_lo, wb_hi, 'wb')
+    add_bound(sc, (EV_RING_EMPTY, 1, c), 0, len(tl.dry))
+    add_bound(sc, (EV_UNDERRUN, 1, c), 0, 0, 'abort')
+    return frame_time(tl.cap, items[k]['s'])
 
 
 def hold_window(sc, u, tx_plan):

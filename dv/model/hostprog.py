@@ -16,6 +16,8 @@ EVQ_REGS = ('EQ_PROD', 'EQ_CONS', 'EQ_LOST', 'IRQ_STATUS', 'IRQ_ENABLE', 'COAL_C
 ID_VALUE = 0x4D444843
 RX_MAP, TX_MAP = 0x10000, 0x14000             # shadow windows
 CHAN_CFG = 0x40000
+CHAN_DSTAT = 0x50000                          # RX_DSTAT, TX_DSTAT at + 16 * c, + 4 * dir
+DSTAT_BUS_ERR = 1 << 17
 RX_CFG, RX_POOL, RX_RING, RX_RING_SZ, TX_CFG, TX_POOL, TX_RING, TX_RING_SZ = range(0, 32, 4)
 OWN = 1 << 31
 MEM_BASE = 0x00010000
@@ -111,9 +113,11 @@ def plan_memory(sc, mem, rx_rings, tx_timelines):
         if rx is None or c not in sc.rx_cap:
             continue
         counts = [len(e) for e in rx_rings.get(c, [[]])]
-        errs = [b for b in sc.bus_errors if b['dir'] == 'rx' and b['chan'] == c]
+        errs = [b for b in sc.bus_errors if b['dir'] == 'rx' and b['chan'] == c
+                and not b['rule']]
         if errs:
             counts[0] = errs[0]['frame'] + 1     # the failing descriptor is given too
+        counts[0] = max(counts[0], sc.rx_ring_need.get(c, 0))
         log2 = ring_log2(max(counts))
         if log2 > 12:
             raise CaseError('receive ring of channel %d too long' % c)
@@ -304,6 +308,7 @@ def build(sc, rx_rings, tx_timelines, events):
     for ev in sc.events_extra:
         events.append(tuple(ev[:4]) + (ev[4] if len(ev) > 4 else 0.0,))
     events.extend(clk_loss_loa(events))
+    sc.event_error_entries = event_errors(sc, events)
     evq = EventQueueModel(1 << eq_size, events)
 
     def pulse_us(h, f):
@@ -334,6 +339,9 @@ def build(sc, rx_rings, tx_timelines, events):
     prog.lines.append('# let every highway reach the end of the stimulus')
     for h in range(sc.H):
         prog.lines.append('F %d %d' % (h, sc.nframes - 1))
+    if sc.bus_errors:
+        prog.lines.append('# BUS_ERR (stopped until reset) on the channels that got ERR only')
+        prog.lines.extend(dstat_reads(sc, rx_plan, tx_plan))
     prog.lines.append('E')
     head = ['# host program for case %s (%s)' % (sc.name, sc.config)]
     plus = plusargs(sc, rx_plan, tx_plan, rings, eq_base, eq_size)
@@ -342,17 +350,58 @@ def build(sc, rx_rings, tx_timelines, events):
     return head + prog.lines, plus, layout
 
 
+def event_errors(sc, events):
+    """Event entries whose write gets ERR: case event_errors {entries} or {count, first}
+    drawn among the entries written whatever the bus errors leave out."""
+    spec = sc.event_errors
+    if not spec:
+        return []
+    if 'entries' in spec:
+        return sorted(spec['entries'])
+    optional = sum(b[4] - b[3] for b in sc.ev_bounds)
+    first = spec.get('first', 8)
+    last = len(events) - optional - 1
+    if last - first < spec['count']:
+        raise CaseError('%d event errors in entries %d..%d' % (spec['count'], first, last))
+    return sorted(sc.err_rng.sample(range(first, last), spec['count']))
+
+
+def dstat_reads(sc, rx_plan, tx_plan):
+    """RX_DSTAT/TX_DSTAT.BUS_ERR of every channel: set where a transfer got ERR and no reset
+    followed."""
+    lines = []
+    for d, plan in (('rx', rx_plan), ('tx', tx_plan)):
+        for c in sorted(plan):
+            err = any(b['dir'] == d and b['chan'] == c for b in sc.bus_errors) and not any(
+                cmd['chan'] == c and cmd.get('dir', 'rx') == d and cmd['op'] == 'reset'
+                for cmd in sc.cmds)
+            lines.append('R %05x %08x %08x' % (CHAN_DSTAT + 16 * c + 4 * DIRS[d],
+                                               DSTAT_BUS_ERR if err else 0, DSTAT_BUS_ERR))
+    return lines
+
+
 def plusargs(sc, rx_plan, tx_plan, rings, eq_base, eq_size):
     plus = ['+stall=%g' % sc.stall, '+ack_min=%d' % sc.ack_min, '+ack_max=%d' % sc.ack_max]
+    if sc.err_mode == 'drop':
+        plus.append('+err_mode=drop')
     for b in sc.bus_errors:
         c = b['chan']
         p = rx_plan[c] if b['dir'] == 'rx' else tx_plan[c]
         if b['kind'] == 'desc':
             addr = p['ring'] + 8 * b['frame']          # word 0 of the descriptor
+        elif b['kind'] == 'status':
+            addr = p['ring'] + 8 * b['frame'] + 4      # the write of word 1, not its fetch
         else:
             buf = p['bufs'][0][b['frame']]
-            addr = buf if b['dir'] == 'rx' else buf[0]  # first word of the buffer
-        plus.append('+err_addr=%08x' % addr)
+            addr = (buf if b['dir'] == 'rx' else buf[0]) + 4 * b.get('word', 0)
+        if not b['rule']:
+            plus.append('+err_addr=%08x' % addr)
+        else:
+            write = b['kind'] == 'status' or b['kind'] == 'data' and b['dir'] == 'rx'
+            plus.append('+err_rule=%08x:%08x:%s:1' % (addr, addr + 4, 'w' if write else 'r'))
+    for e in sc.event_error_entries:
+        addr = eq_base + 4 * (e % (1 << eq_size))
+        plus.append('+err_rule=%08x:%08x:w:1' % (addr, addr + 4))
     for u in sc.underruns:
         plus.append('+hold=%08x:%08x:%d' % hold_window(sc, u, tx_plan))
     for h in range(sc.H):

@@ -69,6 +69,18 @@ def compare_rx(c, exp, got, fails):
         fails.append('channel %d: expected %d receive frames got %d' % (c, len(exp), len(got)))
 
 
+def compare_rx_bounded(c, exp, got, bound, fails):
+    """A channel that got ERR: the first n expected frames, lo <= n <= hi; returns n."""
+    got = [g for g in got if g['status'] != 0]
+    lo, hi = bound
+    if not lo <= len(got) <= hi:
+        fails.append('channel %d: %d receive frames returned before its bus error, expected '
+                     '%d..%d' % (c, len(got), lo, hi))
+    n = min(len(got), len(exp))
+    compare_rx(c, exp[:n], got[:n], fails)
+    return len(got)
+
+
 def tx_decode(bits, fcs, min_flags):
     """Transmit line of one channel -> lines: payload hex, ABORT, ERROR ..."""
     out = []
@@ -121,8 +133,31 @@ def compare_tx(c, exp, got, fails):
         fails.append('channel %d: expected %d transmit frames got %d' % (c, len(exp), len(got)))
 
 
-def compare_tx_wb(info, out, fails):
-    """Transmit write-backs per channel: ring indices in order, byte 3 = 0."""
+def compare_tx_bounded(c, exp, got, bound, fails):
+    """A channel that got ERR: the first m expected frames, lo <= m <= hi, then an underrun
+    abort where the bound allows (abort_at) or needs it (abort_need). Returns (m, abort)."""
+    for e in [g for g in got if g.startswith('ERROR')][:3]:
+        fails.append('channel %d transmit: %s' % (c, e))
+    got = [g for g in got if not g.startswith('ERROR')]
+    abort = bool(got) and got[-1] == 'ABORT'
+    frames = got[:-1] if abort else got
+    m = len(frames)
+    if not bound['lo'] <= m <= bound['hi']:
+        fails.append('channel %d: %d transmit frames before its bus error, expected %d..%d'
+                     % (c, m, bound['lo'], bound['hi']))
+    if abort and m not in bound['abort_at']:
+        fails.append('channel %d: an abort after %d frames, possible after %s only'
+                     % (c, m, bound['abort_at']))
+    if not abort and m in bound['abort_need']:
+        fails.append('channel %d: no abort after %d frames, the pool held half the region'
+                     % (c, m))
+    compare_tx(c, exp[:min(m, len(exp))], frames, fails)
+    return m, abort
+
+
+def compare_tx_wb(info, out, fails, sent=None):
+    """Transmit write-backs per channel: ring indices in order, byte 3 = 0. A channel that
+    got ERR writes back the first n, lo <= n <= hi and n <= frames sent. Returns the counts."""
     got = {}
     for r in read_lines(os.path.join(out, 'status_wr.txt')) or []:
         p = r.split()
@@ -136,9 +171,16 @@ def compare_tx_wb(info, out, fails):
                              % (c, n, i, word >> 24))
                 break
         gi = [i for i, _ in g]
-        if gi != want:
+        bound = info.get('tx_wb_bounds', {}).get(str(c))
+        if bound:
+            hi = min(bound[1], (sent or {}).get(c, bound[1]))
+            if gi != want[:len(gi)] or not bound[0] <= len(gi) <= hi:
+                fails.append('channel %d transmit write-backs before its bus error: got %s, '
+                             'expected the first %d..%d of %s' % (c, gi, bound[0], hi, want))
+        elif gi != want:
             fails.append('channel %d transmit write-backs: expected indices %s got %s'
                          % (c, want, gi))
+    return {c: len(v) for c, v in got.items()}
 
 
 def parse_events(lines):
@@ -149,7 +191,21 @@ def parse_events(lines):
     return out
 
 
-def compare_events(exp, got, ignore, fails):
+def is_subsequence(sub, seq):
+    it = iter(seq)
+    return all(any(x == y for y in it) for x in sub)
+
+
+def holes_in(path):
+    """Entries the harness lists as not written (their write got ERR)."""
+    with open(path) as fh:
+        return sum(1 for line in fh if line.startswith('# entry') and 'not written' in line)
+
+
+def compare_events(exp, got, ignore, fails, bounds=None, holes=None):
+    """bounds {key: (lo, hi, end)}: the first end expected events of key may end after any of
+    the first lo..hi (those past hi cannot be; the rest are exact); holes: entries not
+    written, each one event of any key."""
     def group(evs):
         g = {}
         for ev in evs:
@@ -161,6 +217,8 @@ def compare_events(exp, got, ignore, fails):
     names = {1: 'FRAME_DONE', 2: 'RING_EMPTY', 3: 'UNDERRUN', 4: 'LOST', 5: 'BUS_ERR',
              6: 'CMD_DONE', 7: 'MAP_SWAPPED', 8: 'LOA', 9: 'CLK_LOSS', 10: 'TXF_UFL',
              11: 'OVERFLOW'}
+    need = [0, 0]
+    short = []
     for key in sorted(set(ge) | set(gg)):
         e, g = ge.get(key, []), gg.get(key, [])
         if key[0] == 6:
@@ -169,11 +227,47 @@ def compare_events(exp, got, ignore, fails):
         t, d, c = key
         what = 'events %s dir %s chan %s' % (names.get(t, t), d if d >= 0 else '-',
                                              c if c >= 0 else '-')
+        if bounds is not None:
+            lo, hi, end = bounds.get(key, (len(e), len(e), len(e)))
+            xs = [x for x in range(lo, hi + 1) if is_subsequence(g, e[:x] + e[end:])]
+            if not xs:
+                fails.append('%s: got %d %s, expected %s (of the first %d, %d at least)'
+                             % (what, len(g), ['%04x' % v for v in g[:8]],
+                                ['%04x' % v for v in e[:8]], hi, lo))
+                continue
+            lack = len(e) - (end - xs[0]) - len(g)
+            need[0] += lack
+            need[1] += len(e) - (end - xs[-1]) - len(g)
+            if lack:
+                short.append('%s %d' % (what, lack))
+            continue
         if len(e) != len(g):
             fails.append('%s: expected %d got %d' % (what, len(e), len(g)))
         elif e != g:
             k = next(i for i in range(len(e)) if e[i] != g[i])
             fails.append('%s event %d: expected info %04x got %04x' % (what, k, e[k], g[k]))
+    if bounds is not None and not need[0] <= (holes or 0) <= need[1]:
+        fails.append('events: %d holes in the queue, the events missing need %d..%d (%s)'
+                     % (holes or 0, need[0], need[1], ', '.join(short[:6]) or 'none missing'))
+
+
+def event_bounds(info, exp, ring_n, tx_res, wb_n):
+    """Bounds of the events of channels that got ERR, capped by what their ring and
+    write-backs show; the UNDERRUN of an abort seen on the line is added to exp."""
+    bounds = {}
+    for t, d, c, lo, end, link in info['ev_bounds']:
+        hi = end
+        if link == 'rx' and c in ring_n:
+            hi = min(hi, ring_n[c])
+        elif link == 'wb':
+            hi = min(hi, wb_n.get(c, 0))
+        elif link == 'abort':
+            m, abort = tx_res.get(c, (0, False))
+            if abort:
+                exp.append((t, d, c, m & 0xFF))
+            lo = hi = end = int(abort)
+        bounds[(t, d, c)] = (min(lo, hi), hi, end)
+    return bounds, info.get('event_holes', 0)
 
 
 def latency(info, out):
@@ -255,11 +349,18 @@ def check(case, rundir, write_decoded=True, parts=('rx', 'tx', 'events', 'figure
     fails = []
     with open(os.path.join(exp, 'check.json')) as fh:
         info = json.load(fh)
+    ring_n = {}
     for c in info['rx_chans'] if 'rx' in parts else []:
         e = parse_rx(read_lines(os.path.join(exp, 'rx_ch%d.txt' % c)))
         g = parse_rx(read_lines(os.path.join(out, 'rx_ch%d.txt' % c)) or [])
-        compare_rx(c, e, g, fails)
+        bound = info.get('rx_bounds', {}).get(str(c))
+        if bound:
+            ring_n[c] = compare_rx_bounded(c, e, g, bound, fails)
+        else:
+            compare_rx(c, e, g, fails)
     tx_chans = {int(c): v for c, v in info['tx_chans'].items()}
+    tx_res = {}
+    wb_n = {}
     if tx_chans and 'tx' in parts:
         tl = MapTimeline(info['H'], info['S'])
         tl.versions = {int(h): [(f0, tuple(tuple(e) if e else None for e in tab))
@@ -283,7 +384,11 @@ def check(case, rundir, write_decoded=True, parts=('rx', 'tx', 'events', 'figure
                 with open(os.path.join(out, 'tx_ch%d.txt' % c), 'w') as fh:
                     fh.write('# decoded from the captured transmit line\n')
                     fh.write(''.join(x + '\n' for x in got))
-            compare_tx(c, e, got, fails)
+            bound = info.get('tx_bounds', {}).get(str(c))
+            if bound:
+                tx_res[c] = compare_tx_bounded(c, e, got, bound, fails)
+            else:
+                compare_tx(c, e, got, fails)
             want = info.get('tx_abort_prefix', {}).get(str(c))
             if want:
                 frames = list(hdlc.decode_fast(streams.get(c, [])))
@@ -296,15 +401,21 @@ def check(case, rundir, write_decoded=True, parts=('rx', 'tx', 'events', 'figure
                                                      'octets %s' % (g.kind, len(g.octets),
                                                                     g.octets[:8].hex())))
         if 'tx_wb' in info:
-            compare_tx_wb(info, out, fails)
+            wb_n = compare_tx_wb(info, out, fails, {c: m for c, (m, _) in tx_res.items()})
     if info['events'] != 'off' and 'events' in parts:
         e = parse_events(read_lines(os.path.join(exp, 'events.txt')))
         got = read_lines(os.path.join(out, 'events.txt'))
         if got is None:
             fails.append('no out/events.txt')
         else:
+            bounds = holes = None
+            if 'ev_bounds' in info:
+                bounds, holes = event_bounds(info, e, ring_n, tx_res, wb_n)
+                have = holes_in(os.path.join(out, 'events.txt'))
+                if have != holes:
+                    fails.append('events: %d entries not written, expected %d' % (have, holes))
             compare_events(e, parse_events(got), set(tuple(x) for x in info['events_ignore']),
-                           fails)
+                           fails, bounds, holes)
     if 'figures' in parts:
         check_figures(info, out, fails)
     if not fails:

@@ -106,7 +106,14 @@ def write(g, outdir):
             'rx_hwy': {str(c): h for c, h in sc.rx_hwy.items()},
             'events': sc.events_mode, 'events_ignore': [list(x) for x in sc.events_ignore],
             'targets': targets(g)}
-    if sc.underruns:
+    if sc.bus_errors or sc.event_error_entries:
+        # a channel that got ERR: counts the documents leave open (expect.py, bus errors)
+        info['rx_bounds'] = {str(c): list(v) for c, v in sc.rx_bounds.items()}
+        info['tx_bounds'] = {str(c): v for c, v in sc.tx_bounds.items()}
+        info['tx_wb_bounds'] = {str(c): list(v) for c, v in sc.tx_wb_bounds.items()}
+        info['ev_bounds'] = sc.ev_bounds
+        info['event_holes'] = len(sc.event_error_entries)
+    if sc.underruns or sc.bus_errors:
         # transmit write-backs (out/status_wr.txt 't' lines): every frame sent or
         # aborted by underrun returns its descriptor, in ring order, OWN = 0 and
         # bits [30:24] = 0 (only byte 3 is written)
@@ -129,6 +136,16 @@ def targets(g):
         n = sum(1 for ev in g.events if ev[0] == expect.EV_UNDERRUN)
         t.setdefault('underrun', '==%d' % n)
         t.setdefault('holds_fired', '==%d' % len(g.sc.underruns))
+    holes = len(g.sc.event_error_entries)
+    if g.sc.bus_errors or holes:
+        # each injected ERR reaches the master once (an ERR it never saw is given again); the
+        # event writes that got ERR are holes that EQ_PROD passes and EQ_LOST counts
+        t.setdefault('bus_errors', '==%d' % (len(g.sc.bus_errors) + holes))
+        t.setdefault('ev_err_slots', '==%d' % holes)
+        t.setdefault('eq_prod_gap', '==0')
+    if holes:
+        t.setdefault('eq_lost', '==%d' % holes)
+        t.setdefault('irq_bus_err', '==1')
     return t
 
 

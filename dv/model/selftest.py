@@ -484,6 +484,49 @@ def tx_decoder_flags_and_errors():
 
 
 @test
+def bus_error_bounds():
+    """What the check accepts for a channel that got ERR, worked out from the documents:
+    a status ERR keeps the ring at the frames before it and no FRAME_DONE for it; a data ERR
+    leaves the frames that ended long before it certain; a write-back ERR fixes the write-backs;
+    an event ERR is one hole of any event, never two."""
+    g = mdh_model.model('bus_err_status', 'minimal')
+    sc = g.sc
+    assert sc.rx_bounds[0] == (2, 2) and sc.tx_wb_bounds[2] == (1, 1)
+    assert [e[3] for e in g.events if e[0] == expect.EV_BUS_ERR and e[2] in (0, 1, 2)] == \
+        [2, 2, 2]
+    fd = [b for b in sc.ev_bounds if b[:3] == [expect.EV_FRAME_DONE, 0, 0]][0]
+    assert fd[4] == 2 and fd[5] == 'rx', fd
+    b = sc.tx_bounds[2]
+    assert b['lo'] == 2 and b['hi'] == 5 and not b['abort_need']
+    exp = [(1, 0, 0, 0), (1, 0, 0, 1), (5, 0, 0, 2), (6, 0, 0, 1)]
+    bounds = {(1, 0, 0): (1, 2, 2)}
+    for got, holes, ok in ((exp, 0, True), (exp[1:], 0, False), (exp[1:], 1, True),
+                           (exp[:1] + exp[2:], 0, True), (exp[2:], 1, True),
+                           (exp[2:], 0, False), (exp + exp[:1], 0, False),
+                           (exp[:3], 2, False), ([exp[1], exp[0]] + exp[2:], 0, False)):
+        fails = []
+        mdh_check.compare_events(exp, got, set(), fails, bounds, holes)
+        assert (not fails) == ok, (got, holes, fails)
+    # the ring showed no frame: neither FRAME_DONE may come, not even as a hole's neighbour
+    for got, holes, ok in ((exp[2:], 0, True), (exp[1:], 0, False), (exp[1:], 1, False)):
+        fails = []
+        mdh_check.compare_events(exp, got, set(), fails, {(1, 0, 0): (0, 0, 2)}, holes)
+        assert (not fails) == ok, (got, holes, fails)
+    # a frame too many, one too few, the erring frame itself
+    e = [{'index': i, 'status': 4, 'data': bytes(4), 'loose': None} for i in range(4)]
+    for n, ok in ((2, True), (3, True), (1, False), (4, False)):
+        fails = []
+        mdh_check.compare_rx_bounded(0, e[:3], e[:n], (2, 3), fails)
+        assert (not fails) == ok, (n, fails)
+    bound = {'lo': 1, 'hi': 2, 'abort_at': [1], 'abort_need': []}
+    for got, ok in ((['aa'], True), (['aa', 'ABORT'], True), (['aa', 'bb'], True),
+                    (['aa', 'bb', 'ABORT'], False), ([], False), (['ab'], False)):
+        fails = []
+        mdh_check.compare_tx_bounded(0, ['aa', 'bb'], got, bound, fails)
+        assert (not fails) == ok, (got, fails)
+
+
+@test
 def event_queue_model():
     evs = [(1, 0, 0, i, 10.0 + 2 * i) for i in range(20)]
     q = hostprog.EventQueueModel(16, evs)
@@ -505,9 +548,13 @@ def emulate(g, rundir, extra_frames=16):
         with open(os.path.join(out, 'rx_ch%d.txt' % c), 'w') as fh:
             for e in epochs[-1]:
                 fh.write('%d %08x %s\n' % (e['index'], e['status'], e['data'].hex()))
+    holes = set(sc.event_error_entries)
     with open(os.path.join(out, 'events.txt'), 'w') as fh:
-        for ev in sorted(g.events, key=lambda e: e[4]):       # posted in time order
-            fh.write('%d %d %d %04x\n' % ev[:4])
+        for k, ev in enumerate(sorted(g.events, key=lambda e: e[4])):   # posted in time order
+            if k in holes:
+                fh.write('# entry %d not written\n' % k)
+            else:
+                fh.write('%d %d %d %04x\n' % ev[:4])
     lines, streams = expect.synth_tx_lines(sc, g.timelines, sc.nframes + extra_frames)
     for h in range(sc.H):
         write_hex(os.path.join(out, 'txline_hwy%d.hex' % h), lines[h])
@@ -515,6 +562,8 @@ def emulate(g, rundir, extra_frames=16):
         fh.write('busy_pct 20\noverrun 0\nunderrun %d\nlost 0\ntx_ufl 0\ntb_errors 0\n'
                  % sum(1 for ev in g.events if ev[0] == expect.EV_UNDERRUN))
         fh.write('holds_fired %d\n' % len(sc.underruns))
+        fh.write('bus_errors %d\nev_err_slots %d\neq_prod_gap 0\neq_lost %d\nirq_bus_err %d\n'
+                 % (len(sc.bus_errors) + len(holes), len(holes), len(holes), bool(holes)))
     # frame pulses and status writes: every status 10 us after its closing flag
     bit = 125000.0 / (8 * sc.S)
     for h in range(sc.H):
@@ -624,9 +673,11 @@ def check_program(g):
         if ev[0] == expect.EV_CMD_DONE:
             done.setdefault((ev[1], ev[2]), []).append(ev[3])
     assert cmds == done, 'commands written and CMD_DONE expected differ'
-    # error addresses hit the intended descriptor or buffer word
+    # error addresses hit the intended descriptor or buffer word, or event entry
     plus_err = [int(x.split('=')[1], 16) for x in g.plus if x.startswith('+err_addr=')]
-    assert len(plus_err) == len(sc.bus_errors)
+    plus_rule = [x for x in g.plus if x.startswith('+err_rule=')]
+    assert len(plus_err) == sum(1 for b in sc.bus_errors if not b['rule'])
+    assert len(plus_rule) == len(sc.bus_errors) - len(plus_err) + len(sc.event_error_entries)
     # map versions match the scenario
     for d, tl in (('rx', sc.rx_map), ('tx', sc.tx_map)):
         for h, vers in versions[d].items():
@@ -710,10 +761,12 @@ def planted_errors(g, rundir, lines, streams):
     if sc.events_mode != 'off' and g.events:
         path = os.path.join(out, 'events.txt')
         keep = open(path).read()
+        lines = keep.splitlines(True)
         with open(path, 'w') as fh:
-            fh.write(''.join(keep.splitlines(True)[1:]))
+            # with holes in the queue a missing event may pass for a hole; one too many may not
+            fh.write(''.join(lines[:1] + lines if sc.event_error_entries else lines[1:]))
         ok, _ = mdh_check.check(sc.name, rundir, write_decoded=False, parts=('events',))
-        assert not ok, 'missing event not caught'
+        assert not ok, 'missing or extra event not caught'
         with open(path, 'w') as fh:
             fh.write(keep)
         done += 1
