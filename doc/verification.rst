@@ -111,6 +111,47 @@ Conventions of the model where the plan leaves a choice:
   each CLK_LOSS (INFO 1).
 - ``+err_addr`` answers ERR to every access to that word; ``+fp_fault<h>`` may
   repeat, and early or late moves the pulse only, not the data.
+- Bus errors (``bus_errors``): the first entries (``kind`` data or desc at a
+  ``frame``) use ``+err_addr`` on word 0 of the buffer or descriptor; the
+  others (``status``, a ``word``, or a point ``at``) an ``+err_rule`` on the
+  first access of that one word (``status``: the write of word 1, not its
+  fetch; receive data: the write; transmit data and descriptors: the read).
+  ``event_errors`` puts rules on event entries. What the documents fix for the
+  channel (architecture.rst, DMA engine: the error bit cancels its queued work
+  and fenced writes; a current and a next descriptor only; status writes and
+  write-backs in order; a transmit frame starts only whole or with half the
+  region in the pool, else it never starts, and one partly there ends in an
+  underrun abort) gives each count a range. A status, write-back or event
+  counts as certain only if its frame ended two line frames before the
+  earliest time of the failing transfer:
+
+  ========  ===============================  ===================================
+  kind      receive ring (frames before)     transmit line; write-backs
+  ========  ===============================  ===================================
+  data k    certain..k                       k, an abort after it if frame k
+                                             may reach half the region;
+                                             certain..k
+  desc k    certain..k (k is fetched once    k-1..k, an abort after k-1 if
+            k-1 is current)                  frame k-1 is long enough;
+                                             certain..k
+  status k  exactly k (k stays owned)        k+1..all, an abort after any long
+                                             frame; exactly k
+  ========  ===============================  ===================================
+
+  FRAME_DONEs of that channel: certain..(ring or write-backs shown);
+  UNDERRUN exactly with the abort; LOST 0..each frame behind the first one the
+  stopped DMA leaves in the pool; RING_EMPTY only where the ring could run dry
+  before the ERR (a status error near the end). BUS_ERR ``INFO`` is the kind
+  (0 data, 1 descriptor, 2 status or write-back), and ``RX_DSTAT``/
+  ``TX_DSTAT.BUS_ERR`` is read at the end: set on the erring channel unless a
+  reset followed, clear on every other. Each event hole (``# entry k not
+  written``) stands for one event of any channel; the check accepts the events
+  if the holes in the dump equal the rules on event entries and the missing
+  events can be those holes plus what the ranges leave out. Targets added:
+  ``bus_errors`` = injected ERRs (each reaches the master once),
+  ``ev_err_slots`` = ``eq_lost`` = holes, ``irq_bus_err`` = 1 with holes,
+  ``eq_prod_gap`` = 0. Other channels are exact, with every transmit
+  write-back in ring order.
 - Transmit underruns (case key ``underruns``): ``+hold`` delays the answer to
   the first read of word w of frame k's buffer. The model predicts frame k
   aborted on the line after its first 4w octets (the words before w are in the
@@ -143,7 +184,8 @@ Key                   Meaning
                       object overrides any key for that configuration
 ``seed``              every random choice
 ``frames``            ``lead`` (idle, setup), ``traffic``, ``tail``, in frames
-``host``              ``stall``, ``ack_min``, ``ack_max``
+``host``              ``stall``, ``ack_min`` (0: the answer in the accepting clock),
+                      ``ack_max``, ``err_mode`` (``answer-all`` or ``drop``)
 ``drain_us``          drain after ``E`` (default 2,000)
 ``framer``            ``ppm``, ``phase_ns`` (value, per highway or ``random``),
                       ``loopback``, ``faults`` [{hwy, frame, kind}],
@@ -173,7 +215,11 @@ receive frame         ``len``, ``payload``, ``flags`` before it, ``share_zero``,
 ``cmds``              [{chan, dir, op, at_frame, during or gap_after, frames}]
 ``cmds_all``          the same for every channel
 ``refills``           [{chan, at_frame or gap_after}]: withheld descriptors, kick
-``bus_errors``        [{dir, chan, kind data/desc, frame}]
+``bus_errors``        [{dir, chan, kind data/desc/status, frame or at (fraction of
+                      the frames), word (index or random)}]
+``bus_err_random``    {share, kinds {kind: weight}}: one error on that share of
+                      the channels of each direction
+``event_errors``      {entries} or {count, first}: event writes answered ERR
 ``underruns``         [{chan, frame, word, us}]: the first read of that word of
                       that transmit frame's buffer answered ``us`` late
 ``rx_substitute``     [{hwy, frames [nominal, other], count}]: frames the engine
@@ -254,19 +300,32 @@ does not depend on process order.
      the master. The ratio of stalled to offered cycles (CYC and STB high) is
      therefore ``stall``.
    - A beat accepted at one edge is answered at the L-th edge after it, with L
-     uniform in [``ack_min``, ``ack_max``]. An answer is pushed later only to
-     keep the order.
+     uniform in [``ack_min``, ``ack_max``] and drawn before the beat comes.
+     L = 0 answers in the clock of STB & !STALL: the memory samples the bus at
+     the falling edge and answers then, if no older answer is due. An answer
+     is pushed later only to keep the order. ACK, ERR and ``mon_valid`` are
+     gated by CYC: nothing is answered while CYC is low.
    - Every access to an ``err_addr`` word gets ERR and leaves the word
-     unchanged. Beat-number errors are not implemented (the plusargs have no
-     way to name a beat).
+     unchanged. ERR rules (``add_err_rule(lo, hi, rd, wr, count, p)``): reads
+     and/or writes in [lo, hi) get ERR, the first ``count`` of them (an ERR the
+     master never saw, because the cycle ended first, is given again), or
+     each with probability p.
+   - CYC falling with answers due ends them (B4): they are dropped. Answer-all
+     mode answers every accepted beat while CYC stays high. Drop mode
+     (``set_err_drop``, ``+err_mode=drop``), as behind a crossbar that ends the
+     slave cycle at ERR: after an ERR nothing more of the cycle is answered,
+     and beats accepted after the ERR clock are not performed; answers resume
+     with the next cycle. Counters ``same_clock``, ``aborted``, ``dropped``.
    - Held reads (``add_hold(lo, hi, cycles)``): the first read of a word in
      [lo, hi) is answered ``cycles`` later than drawn; answers stay in order,
      so every later answer waits too. Each window fires once
      (``holds_fired``).
    - Checks of the master: STB only with CYC; a stalled request keeps STB, WE,
-     ADR, SEL and, on writes, DAT; CYC held while answers are due; a new
-     request's WE equal to that of the answers still due (an answer is due
-     until its ACK cycle); ADR[1:0] = 0.
+     ADR, SEL and, on writes, DAT; CYC held while answers are due, except in
+     the clock after an ERR (the bus abort of the plan, B2); in drop mode, CYC
+     low the clock after an ERR; a request answered in its own clock unchanged
+     at the edge; a new request's WE equal to that of the answers still due
+     (an answer is due until its ACK cycle); ADR[1:0] = 0.
    - ``mon_*`` outputs repeat each answer in the cycle it is on the bus.
      Counters: ``cycles``, ``busy_cycles`` (CYC high), ``offered``,
      ``stalled``, ``accepted``, ``responses``.
@@ -302,7 +361,9 @@ directory ``build/<config>/<case>/``.
 
 ``stim/plusargs.txt``
    Plusargs for the run: ``+stall=<p>``, ``+ack_min=<n>``, ``+ack_max=<n>``,
-   ``+err_addr=<hex>`` (repeatable), ``+ppm<h>=<n>``, ``+phase<h>=<ns>``,
+   ``+err_addr=<hex>`` (repeatable), ``+err_rule=<lo>:<hi>:<r|w|rw>:<count>``
+   or ``...:p<probability>`` (repeatable, hex byte addresses, hi exclusive),
+   ``+err_mode=drop``, ``+ppm<h>=<n>``, ``+phase<h>=<ns>``,
    ``+fp_fault<h>=<frame>:<missing|early|late>``, ``+loopback=1``,
    ``+drain_us=<n>``, ``+seed=<n>``, ``+eq_base=<hex>``, ``+eq_size=<log2>``,
    ``+ring<c>r=<hex>:<log2>`` and ``+ring<c>t=<hex>:<log2>`` (ring addresses the
@@ -444,7 +505,12 @@ Key                    Definition
 
 Extra keys: ``offered_beats``, ``stalled_beats``, ``status_writes``,
 ``events_written``, ``cycles_total`` (since reset), ``bus_errors`` (ERR
-answers), ``holds_fired`` (held reads that fired), ``tb_errors``.
+answers the master saw), ``err_rules_fired``, ``same_clock_answers``,
+``aborted_answers``, ``dropped_after_err``, ``ev_slots`` and ``ev_err_slots``
+(event writes answered, of them ERR), ``holds_fired`` (held reads that fired),
+``tb_errors``. After the drain the harness reads ``EQ_PROD``, ``EQ_LOST`` and
+``IRQ_STATUS``: ``eq_prod``, ``eq_prod_gap`` (``EQ_PROD`` minus the entries
+answered on the bus, mod 2^16), ``eq_lost``, ``irq_bus_err``.
 
 Latency. The model knows each receive frame's closing flag: frame f of highway
 h and the line bit p (0 .. 8 * ``NumSlots`` - 1) of the flag's last bit. The
@@ -468,11 +534,16 @@ It prints ``PASS tb_bfm_selftest``, or exits non-zero, and checks:
 - missing, early and late pulses at exactly their bits;
 - receive bits as the stimulus file gives them, looped bits one frame late,
   and the captured line equal to the launched bits;
-- the memory with the host model as master, over 40,000 beats at stall 0.5
-  and latency 1..3. The stall ratio is within 0.5 +/- 0.02, each read returns
-  its own word (order), latencies lie in range with both bounds drawn, every
-  request gets one answer, and ERR words change nothing;
-- five planted master violations, each flagged by the memory's checker.
+- the memory with the host model as master, over 40,000 beats at stall 0.5,
+  latency 1..3 and again 0..3. The stall ratio is within 0.5 +/- 0.02, each
+  read returns its own word (order), latencies lie in range with both bounds
+  drawn, every request gets one answer, and ERR words change nothing; a count
+  rule on writes gives exactly its ERRs, to writes only;
+- five planted master violations, each flagged by the memory's checker;
+- aborts at ERR: in answer-all mode CYC dropped the clock after an ERR ends
+  the answer due without an error; in drop mode the beat of the ERR clock is
+  performed but not answered, a later one is not performed, CYC kept high is
+  flagged, and the next cycle is answered.
 
 What has run: the self-test, and the harness in both configurations against a
 stub of ``mdh_top`` (idle; and with the transmit line echoing the receive line
@@ -485,7 +556,12 @@ Unit testbenches exist only for the hardest units: the receive engine
 (``tb_mdh_rx_engine``: back-to-back bytes of one channel at every distance,
 random channel patterns, against the model's bit-level decoder), the transmit
 engine (``tb_mdh_tx_engine``) and the master (``tb_mdh_wbm``: fences, four
-outstanding, ERR in mid-burst).
+outstanding, ERR in mid-burst). ``tb_mdh_dma`` (buffer manager, DMA and
+master) runs its host memory on ``mdh_wb_mem_bfm``: seeds 1..4 at latency
+1..3, then latency 0 for every beat (with and without STALL) and 0..3, extra
+errors (``+more_errs=1``: a status write, a descriptor fetch, 5 % of one ring's
+accesses) in answer-all and drop mode; a run with latency 0 needs 1,000 answers
+in the accepting clock, a drop run at least one answer dropped after an ERR.
 
 Top-level tests (``tb_mdh_top``, both configurations unless noted):
 
@@ -506,6 +582,13 @@ Test                        What it shows                                       
                             or OVERRUN/LOST as the model says
 ``bus_err``                 ERR on one channel's data, descriptor and status writes:        error isolation
                             that channel stops with BUS_ERR, others exact
+``bus_err_drop``            the same behind a memory that drops the cycle at ERR            bus abort (plan B2)
+``bus_err_status``          ERR on receive status writes and a write-back (kind 2, the      error isolation, events
+                            descriptor stays owned, parked until a reset, then running),
+                            and on three event writes (holes, ``EQ_LOST``, BUS_ERR);
+                            ``_drop``: in drop mode
+``bus_err_many``            over 1,000 ERRs (line-card) on random transfers of half the     error isolation, bus abort
+                            channels and on event writes, drop mode, latency 0..3
 ``cmd``                     start, stop, abort, reset per direction with frames in          commands
                             flight, back to back
 ``tx_underrun``             a host read in one superchannel frame held 400 us: that frame   transmit underrun
@@ -518,7 +601,8 @@ Test                        What it shows                                       
 ``evq``                     queue full, OVERFLOW event with count, coalescing by count      events
                             and by time
 ``reset_traffic``           reset in mid-traffic from random state, then normal traffic     reset
-``random_<seed>``           random maps, settings and frames on fixed seeds                 regression
+``random_<seed>``           random maps, settings and frames on fixed seeds; latency        regression, plan B1
+                            0..3, 0..1, 0..6 (seeds 1, 2, 3)
 ``fullload`` (line-card)    2,048 slots, back-to-back 32..1,500 octets, 20 ms, stall        targets
                             0.5, 100 map changes; the 464-channel map of the sizing rule
                             and the 1,024 x 2-slot map
