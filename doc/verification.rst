@@ -375,15 +375,20 @@ does not depend on process order.
      (``set_err_drop``, ``+err_mode=drop``), as behind a crossbar that ends the
      slave cycle at ERR: after an ERR nothing more of the cycle is answered,
      and beats accepted after the ERR clock are not performed; answers resume
-     with the next cycle. Counters ``same_clock``, ``aborted``, ``dropped``.
+     with the next cycle. ``set_bus_timeout`` (the harness follows writes of
+     ``BUS_TIMEOUT``, 0x054; default 64) sets the master's timeout for the
+     checks below. Counters ``same_clock``, ``aborted``, ``dropped``.
    - Held reads (``add_hold(lo, hi, cycles)``): the first read of a word in
      [lo, hi) is answered ``cycles`` later than drawn; answers stay in order,
      so every later answer waits too. Each window fires once
      (``holds_fired``).
    - Checks of the master: STB only with CYC; a stalled request keeps STB, WE,
-     ADR, SEL and, on writes, DAT; CYC held while answers are due, except in
-     the clock after an ERR (the bus abort of the plan, B2); in drop mode, CYC
-     low the clock after an ERR; a request answered in its own clock unchanged
+     ADR, SEL and, on writes, DAT (after an ERR the master may withdraw it);
+     CYC held while answers are due, except after an ERR in the cycle (the
+     bus abort of the plan, B2): in answer-all mode once no answer has come
+     for ``BUS_TIMEOUT`` clocks, in drop mode at any time (CYC kept high after
+     the ERR is legal there, a beat offered after it is not); after a bus
+     abort CYC low for two clocks; a request answered in its own clock unchanged
      at the edge; a new request's WE equal to that of the answers still due
      (an answer is due until its ACK cycle); ADR[1:0] = 0.
    - ``mon_*`` outputs repeat each answer in the cycle it is on the bus.
@@ -609,9 +614,12 @@ It prints ``PASS tb_bfm_selftest``, or exits non-zero, and checks:
   rule on writes gives exactly its ERRs, to writes only;
 - five planted master violations, each flagged by the memory's checker;
 - aborts at ERR: in answer-all mode CYC dropped the clock after an ERR ends
-  the answer due without an error; in drop mode the beat of the ERR clock is
-  performed but not answered, a later one is not performed, CYC kept high is
-  flagged, and the next cycle is answered.
+  the answer due without an error with ``BUS_TIMEOUT`` 1 and is flagged with
+  64, CYC high again one clock after the abort is flagged, a stalled beat
+  withdrawn after an ERR is not; in drop mode the beat of the ERR clock is
+  performed but not answered, CYC kept high after the ERR is legal, a beat
+  offered after it is flagged and not performed, and the next cycle is
+  answered.
 
 What has run: the self-test, and the harness in both configurations against a
 stub of ``mdh_top`` (idle; and with the transmit line echoing the receive line

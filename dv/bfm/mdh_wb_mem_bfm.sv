@@ -1,6 +1,6 @@
 // mdh_wb_mem_bfm.sv: host memory as a Wishbone B4 pipelined slave: STALL with probability p per
 // cycle, in-order answers 0..N clocks after acceptance, ERR by word or rule (answer-all or drop
-// mode), held reads, a checker of the master and counters. mon_* repeat each answer on the bus.
+// mode), held reads, a checker of the master and its bus abort, counters; mon_* repeat answers.
 `timescale 1ns / 1ps
 module mdh_wb_mem_bfm #(
   parameter int unsigned AddrW = 32,
@@ -46,9 +46,13 @@ module mdh_wb_mem_bfm #(
   int unsigned rng = 32'h1;
   bit err_word[word_addr_t];
   // Drop mode: after an ERR nothing more of that cycle is performed or answered, as behind a
-  // crossbar that ends the slave-side cycle at ERR; the master must drop CYC the clock after.
+  // crossbar that ends the slave-side cycle at ERR; the master may keep CYC high (it waits for
+  // BUS_TIMEOUT) and end the cycle at any time, but offers no more beats in it (plan B2).
   // Answer-all mode (0): every accepted beat is answered while CYC stays high.
   bit err_drop = 1'b0;
+  // The master's BUS_TIMEOUT (register 0x054, reset 64, 0 = never): in answer-all mode CYC may fall
+  // with answers due only after an ERR in the cycle and this many clocks without an answer.
+  int unsigned bus_timeout = 64;
   int unsigned lat_next = 1;  // latency of the next beat accepted, drawn in advance
   // ERR rules: an access in [lo, hi) of the kind (reads, writes) gets ERR; the first count of them
   // (count != 0; an ERR the master never saw is given again), or each with probability p.
@@ -111,6 +115,10 @@ module mdh_wb_mem_bfm #(
 
   function automatic void set_err_drop(bit drop);
     err_drop = drop;
+  endfunction
+
+  function automatic void set_bus_timeout(int unsigned clocks);
+    bus_timeout = clocks;
   endfunction
 
   // Accesses in [lo, hi): reads (rd), writes (wr); the first count get ERR, or with count 0 each
@@ -306,50 +314,63 @@ module mdh_wb_mem_bfm #(
   endtask
 
   initial begin : drive
-    rsp_t                        rsp_q                                                       [$];
-    rsp_t                        cur;  // the answer on the bus in this clock
-    bit                          cur_valid;
-    bit                          now_valid;  // cur answers the beat offered in this clock
-    longint unsigned             outstanding;  // accepted, answer not yet seen by the master
-    longint unsigned             last_due;
-    bit                          out_we;
-    bit                          held_valid;  // the request of the cycle before was stalled
-    bit                          held_we;
-    logic            [AddrW-1:0] held_adr;
-    logic            [     31:0] held_dat;
-    logic            [      3:0] held_sel;
-    bit                          seen;  // the master took cur at this edge
-    bit                          err_last;  // the master took an ERR at the edge before
-    bit                          dropping;  // drop mode: the cycle has ended for the slave
-    wb_dat_o    = '0;
-    wb_stall_o  = 1'b0;
-    mon_we_o    = 1'b0;
-    mon_adr_o   = '0;
-    mon_dat_o   = '0;
-    mon_sel_o   = '0;
-    mon_err_o   = 1'b0;
-    outstanding = 0;
-    last_due    = 0;
-    held_we     = 1'b0;
-    held_adr    = '0;
-    held_dat    = '0;
-    held_sel    = '0;
-    out_we      = 1'b0;
-    held_valid  = 1'b0;
-    cur_valid   = 1'b0;
-    now_valid   = 1'b0;
-    err_last    = 1'b0;
-    dropping    = 1'b0;
+    rsp_t rsp_q[$];
+    rsp_t cur;  // the answer on the bus in this clock
+    bit cur_valid;
+    bit now_valid;  // cur answers the beat offered in this clock
+    longint unsigned outstanding;  // accepted, answer not yet seen by the master
+    longint unsigned last_due;
+    bit out_we;
+    bit held_valid;  // the request of the cycle before was stalled
+    bit held_we;
+    logic [AddrW-1:0] held_adr;
+    logic [31:0] held_dat;
+    logic [3:0] held_sel;
+    bit seen;  // the master took cur at this edge
+    bit err_cycle;  // the master has taken an ERR in this cycle
+    bit err_before;  // err_cycle as of the edges before this one
+    bit late_flagged;  // drop mode: a beat after the ERR was flagged
+    longint unsigned quiet;  // edges since the master took an answer
+    longint unsigned owed;  // drop mode: beats accepted in this cycle, never answered
+    bit abort_low;  // CYC fell at the edge before with beats abandoned
+    bit dropping;  // drop mode: the cycle has ended for the slave
+    wb_dat_o     = '0;
+    wb_stall_o   = 1'b0;
+    mon_we_o     = 1'b0;
+    mon_adr_o    = '0;
+    mon_dat_o    = '0;
+    mon_sel_o    = '0;
+    mon_err_o    = 1'b0;
+    outstanding  = 0;
+    last_due     = 0;
+    held_we      = 1'b0;
+    held_adr     = '0;
+    held_dat     = '0;
+    held_sel     = '0;
+    out_we       = 1'b0;
+    held_valid   = 1'b0;
+    cur_valid    = 1'b0;
+    now_valid    = 1'b0;
+    err_cycle    = 1'b0;
+    late_flagged = 1'b0;
+    quiet        = 0;
+    owed         = 0;
+    abort_low    = 1'b0;
+    dropping     = 1'b0;
     forever begin
       @(posedge clk_i);
       if (!rst_ni) begin
         rsp_q.delete();
-        outstanding = 0;
-        held_valid  = 1'b0;
-        cur_valid   = 1'b0;
-        now_valid   = 1'b0;
-        err_last    = 1'b0;
-        dropping    = 1'b0;
+        outstanding  = 0;
+        held_valid   = 1'b0;
+        cur_valid    = 1'b0;
+        now_valid    = 1'b0;
+        err_cycle    = 1'b0;
+        late_flagged = 1'b0;
+        quiet        = 0;
+        owed         = 0;
+        abort_low    = 1'b0;
+        dropping     = 1'b0;
         ack_q      <= 1'b0;
         err_q      <= 1'b0;
         mon_q      <= 1'b0;
@@ -358,6 +379,8 @@ module mdh_wb_mem_bfm #(
       end
       cycles++;
       seen = cur_valid && wb_cyc_i;
+      quiet = seen ? 0 : quiet + 1;
+      err_before = err_cycle;
       if (wb_cyc_i) begin
         busy_cycles++;
         if (!cyc_seen) begin
@@ -368,20 +391,37 @@ module mdh_wb_mem_bfm #(
       if (wb_stb_i && !wb_cyc_i) begin
         fail("STB without CYC");
       end
+      // Bus abort (plan B2): CYC and STB stay low for two clocks.
+      if (abort_low && wb_cyc_i) begin
+        fail("CYC high again one clock after a bus abort (two clocks low)");
+      end
+      abort_low = 1'b0;
       // CYC low ends the cycle: answers still due are abandoned (B4). The master may do so only
-      // in the clock after an ERR (the plan's bus abort).
+      // after an ERR in the cycle (the plan's bus abort, B2): in answer-all mode once no answer
+      // has come for BUS_TIMEOUT clocks, in drop mode at any time.
       if (!wb_cyc_i) begin
-        if (outstanding != 0 && !err_last) begin
-          fail($sformatf("CYC dropped with %0d responses outstanding", outstanding));
+        if (outstanding != 0 && !(err_before && bus_timeout != 0 && quiet >= bus_timeout)) begin
+          fail($sformatf(
+               "CYC dropped with %0d responses outstanding%s",
+               outstanding,
+               err_before ? $sformatf(
+                   " %0d clocks after the last answer (BUS_TIMEOUT %0d)", quiet, bus_timeout
+               ) : ""
+               ));
         end
+        abort_low = err_before && (outstanding != 0 || owed != 0);
         if (cur_valid) unsee(cur);
         foreach (rsp_q[i]) unsee(rsp_q[i]);
         aborted += outstanding;
         rsp_q.delete();
-        outstanding = 0;
-        dropping    = 1'b0;
-      end else if (err_last && err_drop) begin
-        fail("CYC still high the clock after ERR (this memory answers nothing more of the cycle)");
+        outstanding  = 0;
+        dropping     = 1'b0;
+        err_cycle    = 1'b0;
+        late_flagged = 1'b0;
+        owed         = 0;
+      end else if (err_before && err_drop && wb_stb_i && !late_flagged) begin
+        fail("beat offered after an ERR in the same cycle (the master offers no more, B2)");
+        late_flagged = 1'b1;
       end
       if (seen) begin
         responses++;
@@ -393,7 +433,8 @@ module mdh_wb_mem_bfm #(
       end
       if (held_valid) begin
         if (!(wb_cyc_i && wb_stb_i)) begin
-          fail("stalled request withdrawn");
+          // after an ERR the master offers no more beats (B2), a stalled one included
+          if (!err_before) fail("stalled request withdrawn");
         end else if (wb_we_i != held_we || wb_adr_i != held_adr || wb_sel_i != held_sel ||
                      (held_we && wb_dat_i != held_dat)) begin
           fail($sformatf("stalled request changed: adr 0x%08x -> 0x%08x", held_adr, wb_adr_i));
@@ -424,6 +465,7 @@ module mdh_wb_mem_bfm #(
             if (seen) same_clock++;
           end else if (dropping) begin
             dropped++;  // not performed: the slave side of this cycle has ended
+            owed++;
           end else begin
             rsp_t r;
             int   h;
@@ -449,11 +491,12 @@ module mdh_wb_mem_bfm #(
       if (seen && cur.err && err_drop && wb_cyc_i) begin
         foreach (rsp_q[i]) unsee(rsp_q[i]);
         dropped += outstanding;
+        owed += outstanding;
         rsp_q.delete();
         outstanding = 0;
         dropping    = 1'b1;
       end
-      err_last  = seen && cur.err;
+      if (seen && cur.err) err_cycle = 1'b1;
       cur_valid = 1'b0;
       now_valid = 1'b0;
       if (!dropping && rsp_q.size() != 0 && rsp_q[0].due <= cycles) begin

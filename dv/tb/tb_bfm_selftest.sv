@@ -489,12 +489,15 @@ module tb_bfm_selftest;
     end
   endtask
 
-  // Bus aborts at ERR (latency 1). Answer-all: CYC dropped the clock after an ERR abandons the
-  // answers due, legally. Drop: the beat accepted in the ERR clock is performed but not answered,
-  // CYC kept high after the ERR is flagged, beats after it are not performed, and the next cycle
-  // is answered again.
+  // Bus aborts at ERR (latency 1, plan B2). Answer-all: CYC dropped the clock after an ERR with
+  // an answer due is legal once BUS_TIMEOUT clocks passed without an answer (1 here), flagged at
+  // the default 64; CYC must then stay low two clocks; a stalled beat may be withdrawn after an
+  // ERR. Drop: the beat accepted in the ERR clock is performed but not answered, CYC kept high
+  // after the ERR is legal, a beat offered after it is flagged and not performed, and the next
+  // cycle is answered again.
   task automatic check_err_modes();
     int unsigned     base_errors;
+    int unsigned     abort_errors;
     longint unsigned aborted0;
     longint unsigned dropped0;
     longint unsigned rsp0;
@@ -504,6 +507,7 @@ module tb_bfm_selftest;
     raw(0, 0, 0, 0);
     base_errors = u_mem_chk.errors;
     aborted0 = u_mem_chk.aborted;
+    u_mem_chk.set_bus_timeout(1);
     raw(1, 1, 1, 32'h40);  // answered ERR at the next edge
     raw(1, 1, 1, 32'h44);  // accepted in the ERR clock
     raw(0, 0, 0, 0);  // CYC low the clock after the ERR: its answer is abandoned
@@ -515,11 +519,41 @@ module tb_bfm_selftest;
            u_mem_chk.aborted - aborted0
            ));
     end
+    // the same abort before BUS_TIMEOUT, and one with CYC low for one clock only
+    u_mem_chk.set_bus_timeout(64);
+    raw(1, 1, 1, 32'h40);
+    raw(1, 1, 1, 32'h44);
+    raw(0, 0, 0, 0);  // flagged: 1 clock after the ERR, BUS_TIMEOUT 64
+    raw(0, 0, 0, 0);
+    u_mem_chk.set_bus_timeout(1);
+    raw(1, 1, 1, 32'h40);
+    raw(1, 1, 1, 32'h44);
+    raw(0, 0, 0, 0);
+    raw(1, 0, 0, 0);  // flagged: CYC high again after one low clock
+    raw(0, 0, 0, 0);
+    raw(0, 0, 0, 0);
+    u_mem_chk.set_bus_timeout(64);
+    // a beat stalled at the ERR edge, then withdrawn: legal
+    raw(1, 1, 1, 32'h40);
+    u_mem_chk.configure(1.0, 1, 1, 7);  // the next edges stall
+    raw(1, 1, 1, 32'h44);  // stalled at the ERR edge
+    raw(0, 0, 0, 0);  // withdrawn, nothing due: the cycle ends
+    u_mem_chk.configure(0.0, 1, 1, 7);
+    raw(0, 0, 0, 0);
+    raw(0, 0, 0, 0);
+    abort_errors = u_mem_chk.errors - base_errors;
+    if (abort_errors != 2) begin
+      fail($sformatf("answer-all: %0d of 2 planted abort violations flagged", abort_errors));
+    end
+    base_errors = u_mem_chk.errors;
     u_mem_chk.set_err_drop(1'b1);
     dropped0 = u_mem_chk.dropped;
     raw(1, 1, 1, 32'h40);  // ERR at the next edge
     raw(1, 1, 1, 32'h48);  // accepted in the ERR clock: performed, not answered
-    raw(1, 1, 1, 32'h4C);  // CYC still high after the ERR (flagged); not performed
+    raw(1, 1, 1, 32'h4C);  // offered after the ERR (flagged); not performed
+    raw(1, 0, 0, 0);  // CYC kept high after the ERR, as the master waits for BUS_TIMEOUT
+    raw(1, 0, 0, 0);
+    raw(0, 0, 0, 0);  // the cycle ends: CYC low two clocks
     raw(0, 0, 0, 0);
     rsp0 = u_mem_chk.responses;
     raw(1, 1, 1, 32'h50);  // a new cycle is answered
@@ -543,7 +577,7 @@ module tb_bfm_selftest;
            ),
            u_mem_chk.responses - rsp0
            ));
-    end else begin
+    end else if (abort_errors == 2) begin
       $display("selftest: abort after ERR in both modes as specified");
     end
   endtask

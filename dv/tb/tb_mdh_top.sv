@@ -19,6 +19,7 @@ module tb_mdh_top;
   localparam logic [19:0] EqProdAddr = 20'h00038;
   localparam logic [19:0] EqLostAddr = 20'h00040;
   localparam logic [19:0] IrqStatusAddr = 20'h00044;
+  localparam logic [19:0] BusTimeoutAddr = 20'h00054;
 
   ////// Signals //////
 
@@ -641,6 +642,8 @@ module tb_mdh_top;
           u_mem.preload(adr, dat);
         end else begin
           u_host.post(1'b1, adr[19:0], dat, cmd == "WE", tag, id);
+          // The memory checks the master's bus abort against BUS_TIMEOUT.
+          if (cmd == "W" && adr[19:0] == BusTimeoutAddr) u_mem.set_bus_timeout(dat);
           // The event queue moves when software writes EQ_BASE or EQ_SIZE.
           if (cmd == "W" && (adr[19:0] == EqBaseAddr || adr[19:0] == EqSizeAddr)) begin
             u_host.wait_done(id);
