@@ -334,29 +334,25 @@ module mdh_wb_mem_bfm #(
     longint unsigned owed;  // drop mode: beats accepted in this cycle, never answered
     bit abort_low;  // CYC fell at the edge before with beats abandoned
     bit dropping;  // drop mode: the cycle has ended for the slave
-    wb_dat_o     = '0;
-    wb_stall_o   = 1'b0;
-    mon_we_o     = 1'b0;
-    mon_adr_o    = '0;
-    mon_dat_o    = '0;
-    mon_sel_o    = '0;
-    mon_err_o    = 1'b0;
-    outstanding  = 0;
-    last_due     = 0;
-    held_we      = 1'b0;
-    held_adr     = '0;
-    held_dat     = '0;
-    held_sel     = '0;
-    out_we       = 1'b0;
-    held_valid   = 1'b0;
-    cur_valid    = 1'b0;
-    now_valid    = 1'b0;
-    err_cycle    = 1'b0;
-    late_flagged = 1'b0;
-    quiet        = 0;
-    owed         = 0;
-    abort_low    = 1'b0;
-    dropping     = 1'b0;
+    wb_dat_o    = '0;
+    wb_stall_o  = 1'b0;
+    mon_we_o    = 1'b0;
+    mon_adr_o   = '0;
+    mon_dat_o   = '0;
+    mon_sel_o   = '0;
+    mon_err_o   = 1'b0;
+    outstanding = 0;
+    last_due    = 0;
+    held_we     = 1'b0;
+    held_adr    = '0;
+    held_dat    = '0;
+    held_sel    = '0;
+    out_we      = 1'b0;
+    held_valid  = 1'b0;
+    cur_valid   = 1'b0;
+    now_valid   = 1'b0;
+    dropping    = 1'b0;
+    // err_cycle, late_flagged, quiet, owed, abort_low: 2-state, 0 at start; cleared at reset
     forever begin
       @(posedge clk_i);
       if (!rst_ni) begin
