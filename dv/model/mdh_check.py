@@ -69,6 +69,18 @@ def compare_rx(c, exp, got, fails):
         fails.append('channel %d: expected %d receive frames got %d' % (c, len(exp), len(got)))
 
 
+def compare_rx_bounded(c, exp, got, bound, fails):
+    """A channel that got ERR: the first n expected frames, lo <= n <= hi; returns n."""
+    got = [g for g in got if g['status'] != 0]
+    lo, hi = bound
+    if not lo <= len(got) <= hi:
+        fails.append('channel %d: %d receive frames returned before its bus error, expected '
+                     '%d..%d' % (c, len(got), lo, hi))
+    n = min(len(got), len(exp))
+    compare_rx(c, exp[:n], got[:n], fails)
+    return len(got)
+
+
 def tx_decode(bits, fcs, min_flags):
     """Transmit line of one channel -> lines: payload hex, ABORT, ERROR ..."""
     out = []
@@ -147,8 +159,31 @@ def compare_tx_cut(c, frames, cuts, not_before, fails):
                          'channel not yet back)' % (c, n, frames[n].first, bit))
 
 
-def compare_tx_wb(info, out, fails):
-    """Transmit write-backs per channel: ring indices in order, byte 3 = 0."""
+def compare_tx_bounded(c, exp, got, bound, fails):
+    """A channel that got ERR: the first m expected frames, lo <= m <= hi, then an underrun
+    abort where the bound allows (abort_at) or needs it (abort_need). Returns (m, abort)."""
+    for e in [g for g in got if g.startswith('ERROR')][:3]:
+        fails.append('channel %d transmit: %s' % (c, e))
+    got = [g for g in got if not g.startswith('ERROR')]
+    abort = bool(got) and got[-1] == 'ABORT'
+    frames = got[:-1] if abort else got
+    m = len(frames)
+    if not bound['lo'] <= m <= bound['hi']:
+        fails.append('channel %d: %d transmit frames before its bus error, expected %d..%d'
+                     % (c, m, bound['lo'], bound['hi']))
+    if abort and m not in bound['abort_at']:
+        fails.append('channel %d: an abort after %d frames, possible after %s only'
+                     % (c, m, bound['abort_at']))
+    if not abort and m in bound['abort_need']:
+        fails.append('channel %d: no abort after %d frames, the pool held half the region'
+                     % (c, m))
+    compare_tx(c, exp[:min(m, len(exp))], frames, fails)
+    return m, abort
+
+
+def compare_tx_wb(info, out, fails, sent=None):
+    """Transmit write-backs per channel: ring indices in order, byte 3 = 0. A channel that
+    got ERR writes back the first n, lo <= n <= hi and n <= frames sent. Returns the counts."""
     got = {}
     for r in read_lines(os.path.join(out, 'status_wr.txt')) or []:
         p = r.split()
@@ -162,9 +197,16 @@ def compare_tx_wb(info, out, fails):
                              % (c, n, i, word >> 24))
                 break
         gi = [i for i, _ in g]
-        if gi != want:
+        bound = info.get('tx_wb_bounds', {}).get(str(c))
+        if bound:
+            hi = min(bound[1], (sent or {}).get(c, bound[1]))
+            if gi != want[:len(gi)] or not bound[0] <= len(gi) <= hi:
+                fails.append('channel %d transmit write-backs before its bus error: got %s, '
+                             'expected the first %d..%d of %s' % (c, gi, bound[0], hi, want))
+        elif gi != want:
             fails.append('channel %d transmit write-backs: expected indices %s got %s'
                          % (c, want, gi))
+    return {c: len(v) for c, v in got.items()}
 
 
 def parse_events(lines):
@@ -178,9 +220,100 @@ def parse_events(lines):
     return out
 
 
-def compare_events(exp, got, ignore, fails, cmd_order=False):
-    """cmd_order: CMD_DONE in command order per channel and direction (plan
-    D2), otherwise as a multiset."""
+def allowed(x):
+    """INFO values an expected entry allows; None in them: it may be missing."""
+    return x if isinstance(x, tuple) else (x,)
+
+
+def is_subsequence(sub, seq):
+    it = iter(seq)
+    return all(any(x == y for y in it) for x in sub)
+
+
+def holes_in(path):
+    """Entries the harness lists as not written (their write got ERR)."""
+    with open(path) as fh:
+        return sum(1 for line in fh if line.startswith('# entry') and 'not written' in line)
+
+
+def ordered_costs(e, g, lo, hi, end, holes_ok):
+    """Ways the got INFOs g follow the expected e in order, the first end of e cut after
+    any of the first lo..hi: a bit mask of the counts of expected events, optional ones
+    aside, left out (each one a hole; none unless holes_ok). 0: no way."""
+    end = min(end, len(e))
+    hi = min(hi, end)
+    lo = min(lo, hi)
+    if holes_ok and not any(isinstance(x, tuple) for x in e):
+        # single values: the cut alone sets the count
+        mask = 0
+        for x in range(lo, hi + 1):
+            if is_subsequence(g, e[:x] + e[end:]):
+                mask |= 1 << (len(e) - (end - x) - len(g))
+        return mask
+
+    def step(reach, x):
+        # reach: got events taken -> bit mask of holes so far
+        a = allowed(x)
+        nxt = {}
+        for j, m in reach.items():
+            if j < len(g) and g[j] in a:
+                nxt[j + 1] = nxt.get(j + 1, 0) | m
+            if None in a:
+                nxt[j] = nxt.get(j, 0) | m
+            elif holes_ok:
+                nxt[j] = nxt.get(j, 0) | m << 1
+        return nxt
+
+    reach, cut = {0: 1}, {}
+    for i in range(hi + 1):
+        if i >= lo:
+            for j, m in reach.items():
+                cut[j] = cut.get(j, 0) | m
+        if i < hi:
+            reach = step(reach, e[i])
+    for x in e[end:]:
+        cut = step(cut, x)
+    return cut.get(len(g), 0)
+
+
+def unordered_costs(e, g, holes_ok):
+    """The same for a multiset: every got INFO takes one expected entry that allows it."""
+    def covered(order):
+        # augmenting paths, entries in this order: the entries matched are the greedy
+        # basis, so the count of not optional ones is the most (or least) possible
+        owner = {}
+
+        def augment(i, seen):
+            for j, v in enumerate(g):
+                if j not in seen and v in allowed(e[i]):
+                    seen.add(j)
+                    if j not in owner or augment(owner[j], seen):
+                        owner[j] = i
+                        return True
+            return False
+
+        for i in order:
+            augment(i, set())
+        if len(owner) < len(g):
+            return None
+        return sum(1 for i in owner.values() if None not in allowed(e[i]))
+
+    must = [i for i, x in enumerate(e) if None not in allowed(x)]
+    may = [i for i, x in enumerate(e) if None in allowed(x)]
+    most = covered(must + may)
+    if most is None:
+        return 0
+    least = covered(may + must) if holes_ok else most
+    mask = sum(1 << (len(must) - k) for k in range(least, most + 1))
+    return mask if holes_ok else mask & 1
+
+
+def compare_events(exp, got, ignore, fails, cmd_order=False, bounds=None, holes=None):
+    """An expected INFO may be a tuple of the values allowed, None: the event may be
+    missing. cmd_order: CMD_DONE in command order per channel and direction (plan D2),
+    otherwise as a multiset. bounds {key: (lo, hi, end)}: the first end expected events of
+    key may end after any of the first lo..hi (those past hi cannot be; the rest are
+    exact); holes: entries not written, each one (not optional) event of any key."""
     def group(evs):
         g = {}
         for ev in evs:
@@ -192,56 +325,71 @@ def compare_events(exp, got, ignore, fails, cmd_order=False):
     names = {1: 'FRAME_DONE', 2: 'RING_EMPTY', 3: 'UNDERRUN', 4: 'LOST', 5: 'BUS_ERR',
              6: 'CMD_DONE', 7: 'MAP_SWAPPED', 8: 'LOA', 9: 'CLK_LOSS', 10: 'TXF_UFL',
              11: 'OVERFLOW'}
-    def allowed(x):
-        return x if isinstance(x, tuple) else (x,)
-
-    def matches(e, g):
-        # e in order, each entry a set of INFO values, None: may be absent
-        reach = {0}
-        for x in e:
-            nxt = set()
-            for j in reach:
-                if j < len(g) and g[j] in allowed(x):
-                    nxt.add(j + 1)
-                if None in allowed(x):
-                    nxt.add(j)
-            reach = nxt
-        return len(g) in reach
-
-    def unordered(e, g):
-        # single values first, then entries with alternatives, then optional ones
-        rest = list(g)
-        for x in sorted(e, key=lambda x: (len(allowed(x)), None in allowed(x))):
-            hit = next((v for v in rest if v in allowed(x)), None)
-            if hit is not None:
-                rest.remove(hit)
-            elif None not in allowed(x):
-                return False
-        return not rest
-
+    holes_ok = bounds is not None
+    need = 1            # bit mask of the hole counts the missing events can make
+    short = []
     for key in sorted(set(ge) | set(gg)):
         e, g = ge.get(key, []), gg.get(key, [])
-        if key[0] == 6 and not cmd_order:
-            # a command that waits (stop) may complete after the next one
-            if unordered(e, g):
-                continue
-            e = sorted(e, key=lambda x: allowed(x)[0])
-            g = sorted(g)
-        elif matches(e, g):
-            continue
         t, d, c = key
         what = 'events %s dir %s chan %s' % (names.get(t, t), d if d >= 0 else '-',
                                              c if c >= 0 else '-')
-        need = sum(1 for x in e if None not in allowed(x))
+        if key[0] == 6 and not cmd_order:
+            # a command that waits (stop) may complete after the next one
+            mask = unordered_costs(e, g, holes_ok)
+            e = sorted(e, key=lambda x: allowed(x)[0])
+            g = sorted(g)
+        else:
+            lo, hi, end = (bounds or {}).get(key, (len(e), len(e), len(e)))
+            mask = ordered_costs(e, g, lo, hi, end, holes_ok)
+        if mask:
+            least = (mask & -mask).bit_length() - 1
+            if least:
+                short.append('%s %d' % (what, least))
+            total = 0
+            for k in range(mask.bit_length()):
+                if mask >> k & 1:
+                    total |= need << k
+            need = total
+            continue
+        if bounds and key in bounds:
+            lo, hi, _ = bounds[key]
+            fails.append('%s: got %d %s, expected %s (of the first %d, %d at least)'
+                         % (what, len(g), ['%04x' % v for v in g[:8]],
+                            [info_text(x) for x in e[:8]], hi, lo))
+            continue
+        must = sum(1 for x in e if None not in allowed(x))
         bad = [i for i in range(min(len(e), len(g))) if g[i] not in allowed(e[i])]
-        if need == len(e) and len(e) == len(g) and bad:
+        if must == len(e) and len(e) == len(g) and bad:
             fails.append('%s event %d: expected info %s got %04x'
                          % (what, bad[0], info_text(e[bad[0]]), g[bad[0]]))
         else:
             fails.append('%s: expected %s got %d (expected info %s, got %s)'
-                         % (what, len(e) if need == len(e) else '%d..%d' % (need, len(e)),
+                         % (what, len(e) if must == len(e) else '%d..%d' % (must, len(e)),
                             len(g), ' '.join(info_text(x) for x in e[:12]),
                             ' '.join('%04x' % x for x in g[:12])))
+    if holes_ok and not need >> (holes or 0) & 1:
+        fails.append('events: %d holes in the queue, the events missing need %d..%d (%s)'
+                     % (holes or 0, (need & -need).bit_length() - 1, need.bit_length() - 1,
+                        ', '.join(short[:6]) or 'none missing'))
+
+
+def event_bounds(info, exp, ring_n, tx_res, wb_n):
+    """Bounds of the events of channels that got ERR, capped by what their ring and
+    write-backs show; the UNDERRUN of an abort seen on the line is added to exp."""
+    bounds = {}
+    for t, d, c, lo, end, link in info['ev_bounds']:
+        hi = end
+        if link == 'rx' and c in ring_n:
+            hi = min(hi, ring_n[c])
+        elif link == 'wb':
+            hi = min(hi, wb_n.get(c, 0))
+        elif link == 'abort':
+            m, abort = tx_res.get(c, (0, False))
+            if abort:
+                exp.append((t, d, c, m & 0xFF))
+            lo = hi = end = int(abort)
+        bounds[(t, d, c)] = (min(lo, hi), hi, end)
+    return bounds, info.get('event_holes', 0)
 
 
 def latency(info, out):
@@ -323,11 +471,18 @@ def check(case, rundir, write_decoded=True, parts=('rx', 'tx', 'events', 'figure
     fails = []
     with open(os.path.join(exp, 'check.json')) as fh:
         info = json.load(fh)
+    ring_n = {}
     for c in info['rx_chans'] if 'rx' in parts else []:
         e = parse_rx(read_lines(os.path.join(exp, 'rx_ch%d.txt' % c)))
         g = parse_rx(read_lines(os.path.join(out, 'rx_ch%d.txt' % c)) or [])
-        compare_rx(c, e, g, fails)
+        bound = info.get('rx_bounds', {}).get(str(c))
+        if bound:
+            ring_n[c] = compare_rx_bounded(c, e, g, bound, fails)
+        else:
+            compare_rx(c, e, g, fails)
     tx_chans = {int(c): v for c, v in info['tx_chans'].items()}
+    tx_res = {}
+    wb_n = {}
     if tx_chans and 'tx' in parts:
         tl = MapTimeline(info['H'], info['S'])
         tl.versions = {int(h): [(f0, tuple(tuple(e) if e else None for e in tab))
@@ -351,7 +506,11 @@ def check(case, rundir, write_decoded=True, parts=('rx', 'tx', 'events', 'figure
                 with open(os.path.join(out, 'tx_ch%d.txt' % c), 'w') as fh:
                     fh.write('# decoded from the captured transmit line\n')
                     fh.write(''.join(x + '\n' for x in got))
-            compare_tx(c, e, got, fails)
+            bound = info.get('tx_bounds', {}).get(str(c))
+            if bound:
+                tx_res[c] = compare_tx_bounded(c, e, got, bound, fails)
+            else:
+                compare_tx(c, e, got, fails)
             want = info.get('tx_abort_prefix', {}).get(str(c))
             if want:
                 frames = list(hdlc.decode_fast(streams.get(c, [])))
@@ -369,15 +528,21 @@ def check(case, rundir, write_decoded=True, parts=('rx', 'tx', 'events', 'figure
                 compare_tx_cut(c, list(hdlc.decode_fast(streams.get(c, []))), cuts, not_before,
                                fails)
         if 'tx_wb' in info:
-            compare_tx_wb(info, out, fails)
+            wb_n = compare_tx_wb(info, out, fails, {c: m for c, (m, _) in tx_res.items()})
     if info['events'] != 'off' and 'events' in parts:
         e = parse_events(read_lines(os.path.join(exp, 'events.txt')))
         got = read_lines(os.path.join(out, 'events.txt'))
         if got is None:
             fails.append('no out/events.txt')
         else:
+            bounds = holes = None
+            if 'ev_bounds' in info:
+                bounds, holes = event_bounds(info, e, ring_n, tx_res, wb_n)
+                have = holes_in(os.path.join(out, 'events.txt'))
+                if have != holes:
+                    fails.append('events: %d entries not written, expected %d' % (have, holes))
             compare_events(e, parse_events(got), set(tuple(x) for x in info['events_ignore']),
-                           fails, info.get('cmd_order', False))
+                           fails, info.get('cmd_order', False), bounds, holes)
     if 'figures' in parts:
         check_figures(info, out, fails)
     if not fails:
