@@ -329,7 +329,6 @@ module mdh_wb_mem_bfm #(
     bit seen;  // the master took cur at this edge
     bit err_cycle;  // the master has taken an ERR in this cycle
     bit err_before;  // err_cycle as of the edges before this one
-    bit late_flagged;  // drop mode: a beat after the ERR was flagged
     longint unsigned quiet;  // edges since the master took an answer
     longint unsigned owed;  // drop mode: beats accepted in this cycle, never answered
     bit abort_low;  // CYC fell at the edge before with beats abandoned
@@ -352,7 +351,7 @@ module mdh_wb_mem_bfm #(
     cur_valid   = 1'b0;
     now_valid   = 1'b0;
     dropping    = 1'b0;
-    // err_cycle, late_flagged, quiet, owed, abort_low: 2-state, 0 at start; cleared at reset
+    // err_cycle, quiet, owed, abort_low: 2-state, 0 at start; cleared at reset
     forever begin
       @(posedge clk_i);
       if (!rst_ni) begin
@@ -362,7 +361,6 @@ module mdh_wb_mem_bfm #(
         cur_valid    = 1'b0;
         now_valid    = 1'b0;
         err_cycle    = 1'b0;
-        late_flagged = 1'b0;
         quiet        = 0;
         owed         = 0;
         abort_low    = 1'b0;
@@ -413,11 +411,7 @@ module mdh_wb_mem_bfm #(
         outstanding  = 0;
         dropping     = 1'b0;
         err_cycle    = 1'b0;
-        late_flagged = 1'b0;
         owed         = 0;
-      end else if (err_before && err_drop && wb_stb_i && !late_flagged) begin
-        fail("beat offered after an ERR in the same cycle (the master offers no more, B2)");
-        late_flagged = 1'b1;
       end
       if (seen) begin
         responses++;

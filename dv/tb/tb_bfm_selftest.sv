@@ -493,8 +493,8 @@ module tb_bfm_selftest;
   // an answer due is legal once BUS_TIMEOUT clocks passed without an answer (1 here), flagged at
   // the default 64; CYC must then stay low two clocks; a stalled beat may be withdrawn after an
   // ERR. Drop: the beat accepted in the ERR clock is performed but not answered, CYC kept high
-  // after the ERR is legal, a beat offered after it is flagged and not performed, and the next
-  // cycle is answered again.
+  // after the ERR is legal, a beat offered after it (another transaction's) is legal and
+  // neither performed nor answered, and the next cycle is answered again.
   task automatic check_err_modes();
     int unsigned     base_errors;
     int unsigned     abort_errors;
@@ -550,7 +550,7 @@ module tb_bfm_selftest;
     dropped0 = u_mem_chk.dropped;
     raw(1, 1, 1, 32'h40);  // ERR at the next edge
     raw(1, 1, 1, 32'h48);  // accepted in the ERR clock: performed, not answered
-    raw(1, 1, 1, 32'h4C);  // offered after the ERR (flagged); not performed
+    raw(1, 1, 1, 32'h4C);  // offered after the ERR: not performed, not answered
     raw(1, 0, 0, 0);  // CYC kept high after the ERR, as the master waits for BUS_TIMEOUT
     raw(1, 0, 0, 0);
     raw(0, 0, 0, 0);  // the cycle ends: CYC low two clocks
@@ -560,13 +560,13 @@ module tb_bfm_selftest;
     raw(1, 0, 1, 32'h50);
     raw(0, 0, 0, 0);
     u_mem_chk.set_err_drop(1'b0);
-    if (u_mem_chk.errors - base_errors != 1 || u_mem_chk.dropped - dropped0 != 2 || u_mem_chk.peek(
+    if (u_mem_chk.errors - base_errors != 0 || u_mem_chk.dropped - dropped0 != 2 || u_mem_chk.peek(
             32'h48
         ) != 32'h48 || u_mem_chk.written(
             32'h4C
         ) || u_mem_chk.responses - rsp0 != 1) begin
       fail($sformatf(
-           "drop: %0d errors of 1, %0d dropped of 2, words 0x%08x 0x%08x, %0d answers of 1",
+           "drop: %0d errors of 0, %0d dropped of 2, words 0x%08x 0x%08x, %0d answers of 1",
            u_mem_chk.errors - base_errors,
            u_mem_chk.dropped - dropped0,
            u_mem_chk.peek(
