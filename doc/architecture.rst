@@ -171,6 +171,37 @@ through ``mdh_sync_2ff``. Constraint: ``set_max_delay`` of one core period on
 the Gray pointer paths, ``set_false_path`` into the first synchroniser flop is
 not used (the max-delay bounds skew).
 
+Reset of the crossings. A highway half is reset by its lane's ``hw_rst_n``
+(the ``mdh_rst_sync`` output: an asynchronously reset flop, so it is 0 from the
+moment ``rst_ni`` falls, with or without a bit clock, and rises two bit-clock
+edges after ``rst_ni`` is high; those two edges reset the lane's flops). The
+core side sees ``lane_up`` = ``hw_rst_n`` through an ``mdh_sync_2ff`` and holds
+its halves of the three FIFOs, the status synchronizer and the pulse
+detectors in reset until ``lane_up`` = 1. So both halves of every crossing
+start from the empty state whatever order the clocks start in, and no half is
+read before the other was reset.
+
+Rules for integrators: assert ``rst_ni`` at power-up for at least two core
+clocks with ``clk_i`` running. Highway clocks may start before, during or
+after reset, and may stop and return at any time. A highway whose clock never
+starts reads ``CLK_OK`` = 0, raises no CLK_LOSS, and its channels behave as on
+a highway that is not aligned (the down-lane stream below). After a stopped
+clock returns, one transmit byte prefetched before the stop may go out in the
+first two bit times; the highway is in HUNT then.
+
+Down-lane stream. While a lane is down (``lane_up`` = 0) or in CLK_LOSS, the
+core side of the lane generates its stream itself at the configuration's
+nominal rate: a receive word of four 0xFF bytes with ``aligned`` = 0 every 32
+bit times and a transmit request with ``line_ok`` = 0 and ``fill`` = 1 every
+8 bit times. The transmit engine handles a fill request as any request whose
+slot misses the line and pushes no byte for it. So on a highway without a
+clock, open receive frames close with ABORT, transmit frames end by the
+line-down rules, stops and aborts complete, and map swaps complete at the
+generated frame starts. Real words that arrive during CLK_LOSS are dropped,
+except the first with ``aligned`` = 0, which ends CLK_LOSS (the lane has seen
+force-hunt by then); the watchdog counts real words only; the generated stream
+of a direction ends at its first real item.
+
 Reset sweep: after reset the core clears, one address per cycle and all RAMs
 in parallel, the receive and transmit map RAMs (every entry disabled), the
 context RAMs (STOPPED), the pointer mirrors (0), the DMA state RAMs (no
@@ -243,7 +274,8 @@ unclocked only reads ``CLK_OK`` = 0; then no word for
 minimal, more than four word times in each) raises CLK_LOSS once (the highway counts as not aligned from then on, so LOA
 with ``INFO`` = 1 is posted too) and drives force-hunt, so when the clock returns the highway starts in HUNT and its first
 words are 0xFF, which aborts the frames left open; the first word clears
-CLK_LOSS. Swaps pending on a highway without a clock wait for it.
+CLK_LOSS. Meanwhile the down-lane stream (Clocks, resets and crossings) feeds
+the engines, so frames open on that highway close and swaps complete.
 
 Transmit. At bit 0 of timeslot s the highway pushes a request ``{slot = s+1
 mod NumSlots, frame_start = (s+1 == 0)}`` into the request FIFO and, at the
@@ -796,15 +828,36 @@ and writes of different transactions may follow each other only after the
 previous one has drained. Responses are matched to requests in order through a
 4-entry outstanding table.
 
-Bus errors. ERR ends its beat only. The master keeps CYC and collects every
-other outstanding response normally, so other channels' transactions complete.
-The failing channel's ``error`` bit is set at once; the beat issuer stops
-offering that transaction's remaining beats, and every queued entry (work or
-fenced) of that channel and direction is cancelled when it reaches the head
-(checked against the ``error`` bit, not by tag order, so no other channel's
-fence is affected). Its completion posts BUS_ERR(dir, chan, kind) and parks
-the channel until a reset. Read data of a failed transaction are discarded
-before the pool.
+Answers. An ACK or ERR may come in the clock that accepts its beat; that beat
+counts as accepted for the match. Answers are taken only while CYC is high.
+
+Bus errors. ERR ends its beat. The master offers no more beats of that
+transaction and keeps CYC high while it collects the other outstanding
+answers, so behind a slave that answers every beat other channels'
+transactions complete with nothing repeated. The failing channel's ``error``
+bit is set at once; every queued entry (work or fenced) of that channel and
+direction is cancelled when it reaches the head (checked against the
+``error`` bit, not by tag order, so no other channel's fence is affected);
+event writes are never cancelled by a channel's ``error`` bit. Its completion
+posts BUS_ERR(dir, chan, kind) and parks the channel until a reset. Read data
+of a failed transaction are discarded before the pool. One more beat of the
+failing transaction may already have been accepted in the ERR clock.
+
+Bus abort. Interconnects that end the slave-side cycle at ERR send no more
+answers. If none arrives for ``BUS_TIMEOUT`` clocks while beats are
+outstanding after an ERR, the master ends the cycle: CYC and STB low for two
+clocks, every outstanding beat abandoned (the interconnect must send no
+answer of an abandoned cycle once CYC has been low for a clock). Slots older
+than the failing one are complete and retire; the failing one retires failed;
+every younger slot has no answer yet (answers are in order) and is issued
+again from its first beat, in table order, before any new transaction, or
+cancelled if its channel now has ``error`` set (cancelled slots retire in
+table order, so tags complete in order). A receive write is re-issued from the
+pool (``rp`` advances only at its completion): the prefetch is emptied, pool
+reads in flight are discarded and the stream restarts at that slot's pool
+address. A transmit read keeps its response-buffer reservation; a failed read
+returns what it did not push at retire. Writes are idempotent except against
+software: see the known issues.
 
 Reset of a channel (DMA part). Set ``error`` (which cancels every queued entry
 of the channel, as above), wait until its service has completed (the service
@@ -828,12 +881,31 @@ and output delays. ERR answers: an unmapped address, any access with ``SEL`` not
 swap is pending or copying. A command write while the command FIFO is full
 stalls; it is not an error.
 
-Commands. ``CMD`` = ``{op, dir, chan}`` goes into an 8-deep FIFO. The executor
-takes one command per cycle and starts its first step; only reset makes it wait
-(for the DMA to quiesce the channel, at most the four transactions of the
-service table, about 150 cycles). Later steps are chained by the units
-themselves, so a stop waiting for a long frame never blocks another command.
-CMD_DONE(op, dir, chan) is posted by the unit that finishes last:
+Commands. ``CMD`` = ``{op, dir, chan}`` goes into an 8-deep FIFO. Start,
+stop, abort and reset are ordered per channel and direction; kick acts at
+once, is never held and posts no CMD_DONE. Per channel and direction a RAM
+entry (2 x C entries, behind the RAM wrapper) holds the running command (op,
+step, the completions it waits for, a 2-bit tag) and at most one held op. The
+executor takes one event per cycle, a new command from the FIFO or a step
+completion from the receive engine, the transmit engine or the DMA, through a
+read-modify-write pipeline with forwarding, so the FIFO head never waits for
+another channel. A new command:
+
+- nothing running: it starts;
+- reset: ends the running and the held command (each posts CMD_DONE with
+  ``RESULT`` 1), then starts;
+- abort while a stop is running: ends the stop and the held command
+  (``RESULT`` 1), then starts;
+- otherwise, nothing held: it is held and starts when the running command
+  posts its CMD_DONE;
+- otherwise: refused, CMD_DONE with ``RESULT`` 2 at once.
+
+The executor alone launches steps (engine tokens, DMA commands) and posts
+CMD_DONE, in command order per channel and direction. Each step carries the
+entry's tag and the unit's completion echoes it; a completion whose tag or op
+is not the running step's belongs to an ended command and is dropped. The DMA
+keeps one pending step per channel and direction; a newer step replaces it.
+The steps of each op:
 
 =======  =================================================  =================================================
 Op       Receive                                            Transmit
@@ -857,9 +929,11 @@ kick     unpark if parked for an empty ring (not for a      same
          bus error); if queued, ``dirty``
 =======  =================================================  =================================================
 
-Reset ends any stop or abort in progress on that channel and direction; only
-the reset's CMD_DONE is posted. A second command to a channel is applied in
-order behind the first (tokens and DMA steps keep FIFO order).
+A transmit stop token that finds the channel skipping a frame (SKIP) finishes
+the skip and stops at the next header; a transmit stop that cannot finish (the
+DMA cannot fit the frame it is reading, the line down) is ended by an abort or
+a reset. A stop or abort of a channel in BUS_ERR completes once the engine has
+stopped.
 
 Events. Sources post ``{type, dir, chan, info, fence}`` into a 16-deep staging
 FIFO (round robin over sources; every source can wait, so the FIFO applies
@@ -873,8 +947,12 @@ returns, the next entry written is an OVERFLOW event carrying the count N,
 and ``EQ_LOST`` is reduced by N (drops after N was taken stay counted). An event
 write that gets ERR leaves a hole: ``EQ_PROD`` passes it, ``EQ_LOST`` counts
 it and ``IRQ_STATUS.BUS_ERR`` is set; its slot keeps the stale ``PHASE``.
+While ``CTRL.EQ_EN`` = 0 the writer takes events from staging and writes
+none: each counts in ``EQ_LOST`` (and is reported by the OVERFLOW event once
+the queue is enabled), so no source waits for software to set the queue up.
 Writing ``EQ_BASE`` or ``EQ_SIZE`` clears ``alloc``, ``EQ_PROD`` and
-``EQ_CONS``. Rings stay the truth: software that sees OVERFLOW rescans them.
+``EQ_CONS``; it answers ERR while ``EQ_EN`` = 1 or an event write is
+outstanding (``STATUS.EQ_BUSY``). Rings stay the truth: software that sees OVERFLOW rescans them.
 
 Interrupt coalescing. ``irq_o`` = OR of ``IRQ_STATUS & IRQ_ENABLE``.
 ``IRQ_STATUS.EV`` is a level, not a latch: it is 1 while ``EQ_PROD -

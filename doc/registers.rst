@@ -50,10 +50,14 @@ Offset   Name              Type  Fields
 0x000    ``ID``            RO    [31:0] 0x4D444843 ("MDHC")
 0x004    ``VERSION``       RO    [31:16] major, [15:0] minor
 0x008    ``CAPS``          RO    [7:0] H, [15:8] S/4, [31:16] C
-0x00C    ``CTRL``          RW    [0] ``ENABLE``: 0 drops all receive input and sends
-                                 all ones on every transmit slot (reset 0)
+0x00C    ``CTRL``          RW    [0] ``ENABLE``: 0 receives every mapped slot as
+                                 0xFF (open frames abort) and sends all ones on
+                                 every transmit slot (reset 0); [1] ``EQ_EN``: 1
+                                 writes events to the queue, 0 counts them in
+                                 ``EQ_LOST`` instead (reset 0)
 0x010    ``STATUS``        RO    [0] ``INIT_BUSY`` reset sweep running,
-                                 [1] ``CMD_FULL`` command FIFO full
+                                 [1] ``CMD_FULL`` command FIFO full,
+                                 [2] ``EQ_BUSY`` an event write is outstanding
 0x014    ``CMD``           WO    [2:0] ``OP`` (1 start, 2 stop, 3 abort, 4 reset,
                                  5 kick), [8] ``DIR`` (0 receive, 1 transmit),
                                  [25:16] ``CHAN``; another ``OP`` or a ``CHAN``
@@ -86,14 +90,18 @@ Offset   Name              Type  Fields
 0x04C    ``COAL_COUNT``    RW    [15:0] events per interrupt (0 acts as 1)
 0x050    ``COAL_TIME``     RW    [15:0] microseconds from the first unacknowledged
                                  event to the interrupt (0 = count only)
+0x054    ``BUS_TIMEOUT``   RW    [15:0] core clocks without an answer, after an ERR
+                                 with beats outstanding, before the master ends
+                                 the cycle and re-issues the other transactions
+                                 (reset 64; 0 = never)
 =======  ================  ====  =====================================================
 
 Event queue indices: entry k is written at ``EQ_BASE + 4*(k mod 2^EQ_SIZE)``;
 ``EQ_PROD`` counts entries whose write has been acknowledged, in order; the
 queue is full when the entries allocated minus ``EQ_CONS`` equal
 ``2^EQ_SIZE`` (16-bit arithmetic). Writing ``EQ_BASE`` or ``EQ_SIZE`` sets the
-producer, the allocation count and ``EQ_CONS`` to 0; do it while
-``CTRL.ENABLE`` = 0.
+producer, the allocation count and ``EQ_CONS`` to 0; it answers ERR while
+``CTRL.EQ_EN`` = 1 or ``STATUS.EQ_BUSY`` = 1.
 
 ``IRQ_STATUS.EV`` is 1 while ``EQ_PROD - EQ_CONS >= COAL_COUNT``, or while
 ``EQ_PROD != EQ_CONS`` and the coalescing timer has reached ``COAL_TIME``; the
@@ -201,6 +209,22 @@ Word     Bits     Field       Meaning
                               the next start; after a reset the ring starts again at 0
 =======  =======  ==========  ===============================================================
 
+Bring-up
+--------
+
+1. Reset; wait until ``STATUS.INIT_BUSY`` = 0.
+2. Event queue: ``EQ_BASE``, ``EQ_SIZE``, ``COAL_COUNT``, ``COAL_TIME``,
+   ``IRQ_ENABLE``, then ``CTRL.EQ_EN`` = 1 (events before it are counted in
+   ``EQ_LOST`` and reported by one OVERFLOW event).
+3. Channel configuration of each direction used.
+4. Shadow maps, ``MAP_SWAP``, wait until ``MAP_BUSY`` = 0 (a highway without a
+   bit clock swaps too).
+5. Per channel and direction: ``CMD`` reset, then start.
+6. ``CTRL.ENABLE`` = 1.
+
+Setting ``ENABLE`` first and configuring afterwards also works; channels
+carry traffic once started.
+
 Event entry (4 bytes)
 ---------------------
 
@@ -226,8 +250,12 @@ Type   Name              ``INFO``
                          the frame was aborted on the line
 4      ``LOST``          0 (receive): a frame found no pool space for its status
 5      ``BUS_ERR``       [1:0] 0 data, 1 descriptor read, 2 status or write-back
-6      ``CMD_DONE``      [2:0] ``OP``; posted when the command's effect is complete
-                         (``architecture.rst``, Registers and events)
+6      ``CMD_DONE``      [2:0] ``OP``, [5:4] ``RESULT``: 0 done (the command's effect
+                         is complete), 1 ended by a later abort or reset of the
+                         channel and direction, 2 refused (a command was already
+                         waiting); one per start, stop, abort and reset, in command
+                         order per channel and direction (``architecture.rst``,
+                         Registers and events)
 7      ``MAP_SWAPPED``   0; ``CHAN`` = highway, ``DIR`` = map direction
 8      ``LOA``           [0] 1 alignment lost (three bad frames, or CLK_LOSS), 0 alignment
                          gained (also the first alignment after reset)
