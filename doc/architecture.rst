@@ -159,6 +159,7 @@ RAM contents are initialised by a sweep (below), never by initial values.
 Crossing                          Wrapper              Notes
 ================================  ===================  ===============================
 rst_ni -> core, -> each hw[h]     ``mdh_rst_sync``     async assert, sync release
+highway reset hw[h] -> core       ``mdh_sync_2ff``     ``lane_up``: core halves wait
 rx word hw[h] -> core             ``mdh_afifo``        depth 4, Gray pointers
 tx request hw[h] -> core          ``mdh_afifo``        depth 4
 tx byte core -> hw[h]             ``mdh_afifo``        depth 4
@@ -191,16 +192,25 @@ first two bit times; the highway is in HUNT then.
 
 Down-lane stream. While a lane is down (``lane_up`` = 0) or in CLK_LOSS, the
 core side of the lane generates its stream itself at the configuration's
-nominal rate: a receive word of four 0xFF bytes with ``aligned`` = 0 every 32
-bit times and a transmit request with ``line_ok`` = 0 and ``fill`` = 1 every
-8 bit times. The transmit engine handles a fill request as any request whose
+nominal rate (``mdh_hwy_fill``, one per highway): a receive word of four 0xFF
+bytes with ``aligned`` = 0 every 32 bit times and a transmit request with
+``line_ok`` = 0 and ``fill`` = 1 every 8 bit times. One counter in the bank
+adds ``NumSlots`` per core clock and ticks each time it passes 10,000 (one
+125 us frame at 80 MHz), so requests come every 78 or 79 cycles in line-card
+(312 or 313 in minimal) and words every 312 or 313 (1,250); a waiting item
+holds its lane's counter, so the rate never exceeds the nominal one. All down
+lanes tick in the same cycle: the in-phase case of the prefetch budget. The transmit engine handles a fill request as any request whose
 slot misses the line and pushes no byte for it. So on a highway without a
 clock, open receive frames close with ABORT, transmit frames end by the
 line-down rules, stops and aborts complete, and map swaps complete at the
 generated frame starts. Real words that arrive during CLK_LOSS are dropped,
 except the first with ``aligned`` = 0, which ends CLK_LOSS (the lane has seen
 force-hunt by then); the watchdog counts real words only; the generated stream
-of a direction ends at its first real item.
+of a direction ends at its first real item, and a real request replaces a
+generated one still waiting, so it is never delayed. During CLK_LOSS
+generated requests start again only after seven timeslots without a real one
+(a clock that returns briefly and stops again). With ``TxEnable`` = 0 no
+requests are generated.
 
 Reset sweep: after reset the core clears, one address per cycle and all RAMs
 in parallel, the receive and transmit map RAMs (every entry disabled), the
@@ -369,7 +379,10 @@ Job. One time-shared pipeline, one byte per cycle, for all channels.
 
 Input. R0 round-robins over the highways' receive FIFOs, pops a word and issues
 its four bytes on four consecutive cycles (``{hwy, slot, byte, frame_start}``);
-command tokens ``{op, chan}`` take a cycle with no byte to issue. R0 issues
+command tokens ``{op, chan, tag}`` take a cycle with no byte to issue. While
+``CTRL.ENABLE`` = 0 R0 still takes words and tokens and issues every byte as
+0xFF (map lookup and swaps unchanged), so open frames abort and stops
+complete; nothing is taken before the reset sweep ends. R0 issues
 only while the pool write queue has credit (below). Every enable that reaches a
 RAM comes from a flop.
 
@@ -611,7 +624,12 @@ octets are consumed; then IDLE. The frame counts as sent.
 Line down. Each request carries ``line_ok`` (the slot will reach the line:
 highway ALIGNED and ``CTRL.ENABLE`` set). The engine starts no frame on a
 request without it, flags sent then do not count toward ``MIN_FLAGS``, and a
-frame in DATA whose line goes down ends like an underrun (abort, UNDERRUN).
+frame in DATA whose line goes down ends like an underrun (abort, UNDERRUN), as
+does a frame whose FCS, closing flag, or the last bits of its closing flag
+still in the bit accumulator, meet a request without ``line_ok`` (the frame
+has been counted as sent by then; only the UNDERRUN is added). A ``fill``
+request (down-lane stream) is handled as one without ``line_ok`` and gets no
+byte.
 
 Sent frames. At each closing flag or underrun abort the engine increments
 ``sent`` and writes it with ``rp`` into the rp mirror; the DMA returns one
@@ -830,6 +848,12 @@ previous one has drained. Responses are matched to requests in order through a
 
 Answers. An ACK or ERR may come in the clock that accepts its beat; that beat
 counts as accepted for the match. Answers are taken only while CYC is high.
+The beat issuer (candidate choice, context, STB/ADR/WE/SEL/DAT, receive
+prefetch) is ``mdh_wbm_issue``; each table slot keeps what it needs to issue
+its transaction again (first address, beats, select, write word, pool
+address). An event fenced on a write that failed or was cancelled is not
+written: its slot is a hole, as an event write that got ERR (so no FRAME_DONE
+is written for a status write that failed).
 
 Bus errors. ERR ends its beat. The master offers no more beats of that
 transaction and keeps CYC high while it collects the other outstanding
@@ -844,11 +868,15 @@ of a failed transaction are discarded before the pool. One more beat of the
 failing transaction may already have been accepted in the ERR clock.
 
 Bus abort. Interconnects that end the slave-side cycle at ERR send no more
-answers. If none arrives for ``BUS_TIMEOUT`` clocks while beats are
-outstanding after an ERR, the master ends the cycle: CYC and STB low for two
+answers. A timer starts at an ERR and stays armed until CYC falls; it counts
+clocks with beats outstanding and no answer, and any answer restarts it. After
+``BUS_TIMEOUT`` silent clocks the master ends the cycle (``BUS_TIMEOUT`` must
+be at least the slave's longest answer latency): CYC and STB low for two
 clocks, every outstanding beat abandoned (the interconnect must send no
 answer of an abandoned cycle once CYC has been low for a clock). Slots older
-than the failing one are complete and retire; the failing one retires failed;
+than the oldest unanswered one are complete and retire; that slot retires
+failed if it got the ERR or only part of its answers (the slave went silent
+inside it: its channel's ``error`` bit is set too);
 every younger slot has no answer yet (answers are in order) and is issued
 again from its first beat, in table order, before any new transaction, or
 cancelled if its channel now has ``error`` set (cancelled slots retire in
