@@ -911,13 +911,16 @@ stalls; it is not an error.
 
 Commands. ``CMD`` = ``{op, dir, chan}`` goes into an 8-deep FIFO. Start,
 stop, abort and reset are ordered per channel and direction; kick acts at
-once, is never held and posts no CMD_DONE. Per channel and direction a RAM
-entry (2 x C entries, behind the RAM wrapper) holds the running command (op,
-step, the completions it waits for, a 2-bit tag) and at most one held op. The
-executor takes one event per cycle, a new command from the FIFO or a step
-completion from the receive engine, the transmit engine or the DMA, through a
-read-modify-write pipeline with forwarding, so the FIFO head never waits for
-another channel. A new command:
+once, is never held, and posts its CMD_DONE at once, outside that order. Per
+direction a RAM of C 15-bit entries (``mdh_cmd``, ``mdh_cmd_step``; 2P_1024x16
+in line-card, flops in minimal) holds the running command (op, step, the
+completions it waits for, a 2-bit tag, steps still to launch) and at most one
+held op. The executor takes one event per cycle (E0 pick: engine completions,
+then DMA completions, then launches, then a new command; E1 RAM read; E2 RAM
+output registered; E3 forward from the three writes in flight and update; W0
+write), so the FIFO head never waits for another channel. Steps leave through
+one launch FIFO per direction (C deep; an entry is in it at most once), so a
+completion never waits for room towards a unit. A new command:
 
 - nothing running: it starts;
 - reset: ends the running and the held command (each posts CMD_DONE with
@@ -929,11 +932,16 @@ another channel. A new command:
 - otherwise: refused, CMD_DONE with ``RESULT`` 2 at once.
 
 The executor alone launches steps (engine tokens, DMA commands) and posts
-CMD_DONE, in command order per channel and direction. Each step carries the
+CMD_DONE, in command order per channel and direction (a refusal is posted at
+once, before earlier commands of its channel still running; a reset that finds
+a reset running takes over its steps). Each step carries the
 entry's tag and the unit's completion echoes it; a completion whose tag or op
 is not the running step's belongs to an ended command and is dropped. The DMA
-keeps one pending step per channel and direction; a newer step replaces it.
-The steps of each op:
+keeps one pending step (stop, drain, abort) with its tag per channel and
+direction; a newer step replaces it. The engines answer a token once it has
+passed. The transmit stop's last step is ``DmaDrain`` (the engine stopped and
+every sent frame written back); the transmit abort rewinds once the engine has
+stopped. The steps of each op:
 
 =======  =================================================  =================================================
 Op       Receive                                            Transmit

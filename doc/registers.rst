@@ -253,8 +253,9 @@ Type   Name              ``INFO``
 6      ``CMD_DONE``      [2:0] ``OP``, [5:4] ``RESULT``: 0 done (the command's effect
                          is complete), 1 ended by a later abort or reset of the
                          channel and direction, 2 refused (a command was already
-                         waiting); one per start, stop, abort and reset, in command
-                         order per channel and direction (``architecture.rst``,
+                         waiting); one per command, in command order per channel
+                         and direction, except a kick's (at once) and a refusal's
+                         (at once) (``architecture.rst``,
                          Registers and events)
 7      ``MAP_SWAPPED``   0; ``CHAN`` = highway, ``DIR`` = map direction
 8      ``LOA``           [0] 1 alignment lost (three bad frames, or CLK_LOSS), 0 alignment
