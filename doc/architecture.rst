@@ -159,6 +159,7 @@ RAM contents are initialised by a sweep (below), never by initial values.
 Crossing                          Wrapper              Notes
 ================================  ===================  ===============================
 rst_ni -> core, -> each hw[h]     ``mdh_rst_sync``     async assert, sync release
+highway reset hw[h] -> core       ``mdh_sync_2ff``     ``lane_up``: core halves wait
 rx word hw[h] -> core             ``mdh_afifo``        depth 4, Gray pointers
 tx request hw[h] -> core          ``mdh_afifo``        depth 4
 tx byte core -> hw[h]             ``mdh_afifo``        depth 4
@@ -170,6 +171,46 @@ The FIFO pointers are the only multi-bit crossings; each is Gray coded and goes
 through ``mdh_sync_2ff``. Constraint: ``set_max_delay`` of one core period on
 the Gray pointer paths, ``set_false_path`` into the first synchroniser flop is
 not used (the max-delay bounds skew).
+
+Reset of the crossings. A highway half is reset by its lane's ``hw_rst_n``
+(the ``mdh_rst_sync`` output: an asynchronously reset flop, so it is 0 from the
+moment ``rst_ni`` falls, with or without a bit clock, and rises two bit-clock
+edges after ``rst_ni`` is high; those two edges reset the lane's flops). The
+core side sees ``lane_up`` = ``hw_rst_n`` through an ``mdh_sync_2ff`` and holds
+its halves of the three FIFOs, the status synchronizer and the pulse
+detectors in reset until ``lane_up`` = 1. So both halves of every crossing
+start from the empty state whatever order the clocks start in, and no half is
+read before the other was reset.
+
+Rules for integrators: assert ``rst_ni`` at power-up for at least two core
+clocks with ``clk_i`` running. Highway clocks may start before, during or
+after reset, and may stop and return at any time. A highway whose clock never
+starts reads ``CLK_OK`` = 0, raises no CLK_LOSS, and its channels behave as on
+a highway that is not aligned (the down-lane stream below). After a stopped
+clock returns, one transmit byte prefetched before the stop may go out in the
+first two bit times; the highway is in HUNT then.
+
+Down-lane stream. While a lane is down (``lane_up`` = 0) or in CLK_LOSS, the
+core side of the lane generates its stream itself at the configuration's
+nominal rate (``mdh_hwy_fill``, one per highway): a receive word of four 0xFF
+bytes with ``aligned`` = 0 every 32 bit times and a transmit request with
+``line_ok`` = 0 and ``fill`` = 1 every 8 bit times. One counter in the bank
+adds ``NumSlots`` per core clock and ticks each time it passes 10,000 (one
+125 us frame at 80 MHz), so requests come every 78 or 79 cycles in line-card
+(312 or 313 in minimal) and words every 312 or 313 (1,250); a waiting item
+holds its lane's counter, so the rate never exceeds the nominal one. All down
+lanes tick in the same cycle: the in-phase case of the prefetch budget. The transmit engine handles a fill request as any request whose
+slot misses the line and pushes no byte for it. So on a highway without a
+clock, open receive frames close with ABORT, transmit frames end by the
+line-down rules, stops and aborts complete, and map swaps complete at the
+generated frame starts. Real words that arrive during CLK_LOSS are dropped,
+except the first with ``aligned`` = 0, which ends CLK_LOSS (the lane has seen
+force-hunt by then); the watchdog counts real words only; the generated stream
+of a direction ends at its first real item, and a real request replaces a
+generated one still waiting, so it is never delayed. During CLK_LOSS
+generated requests start again only after seven timeslots without a real one
+(a clock that returns briefly and stops again). With ``TxEnable`` = 0 no
+requests are generated.
 
 Reset sweep: after reset the core clears, one address per cycle and all RAMs
 in parallel, the receive and transmit map RAMs (every entry disabled), the
@@ -243,7 +284,8 @@ unclocked only reads ``CLK_OK`` = 0; then no word for
 minimal, more than four word times in each) raises CLK_LOSS once (the highway counts as not aligned from then on, so LOA
 with ``INFO`` = 1 is posted too) and drives force-hunt, so when the clock returns the highway starts in HUNT and its first
 words are 0xFF, which aborts the frames left open; the first word clears
-CLK_LOSS. Swaps pending on a highway without a clock wait for it.
+CLK_LOSS. Meanwhile the down-lane stream (Clocks, resets and crossings) feeds
+the engines, so frames open on that highway close and swaps complete.
 
 Transmit. At bit 0 of timeslot s the highway pushes a request ``{slot = s+1
 mod NumSlots, frame_start = (s+1 == 0)}`` into the request FIFO and, at the
@@ -337,7 +379,10 @@ Job. One time-shared pipeline, one byte per cycle, for all channels.
 
 Input. R0 round-robins over the highways' receive FIFOs, pops a word and issues
 its four bytes on four consecutive cycles (``{hwy, slot, byte, frame_start}``);
-command tokens ``{op, chan}`` take a cycle with no byte to issue. R0 issues
+command tokens ``{op, chan, tag}`` take a cycle with no byte to issue. While
+``CTRL.ENABLE`` = 0 R0 still takes words and tokens and issues every byte as
+0xFF (map lookup and swaps unchanged), so open frames abort and stops
+complete; nothing is taken before the reset sweep ends. R0 issues
 only while the pool write queue has credit (below). Every enable that reaches a
 RAM comes from a flop.
 
@@ -579,7 +624,12 @@ octets are consumed; then IDLE. The frame counts as sent.
 Line down. Each request carries ``line_ok`` (the slot will reach the line:
 highway ALIGNED and ``CTRL.ENABLE`` set). The engine starts no frame on a
 request without it, flags sent then do not count toward ``MIN_FLAGS``, and a
-frame in DATA whose line goes down ends like an underrun (abort, UNDERRUN).
+frame in DATA whose line goes down ends like an underrun (abort, UNDERRUN), as
+does a frame whose FCS, closing flag, or the last bits of its closing flag
+still in the bit accumulator, meet a request without ``line_ok`` (the frame
+has been counted as sent by then; only the UNDERRUN is added). A ``fill``
+request (down-lane stream) is handled as one without ``line_ok`` and gets no
+byte.
 
 Sent frames. At each closing flag or underrun abort the engine increments
 ``sent`` and writes it with ``rp`` into the rp mirror; the DMA returns one
@@ -796,15 +846,46 @@ and writes of different transactions may follow each other only after the
 previous one has drained. Responses are matched to requests in order through a
 4-entry outstanding table.
 
-Bus errors. ERR ends its beat only. The master keeps CYC and collects every
-other outstanding response normally, so other channels' transactions complete.
-The failing channel's ``error`` bit is set at once; the beat issuer stops
-offering that transaction's remaining beats, and every queued entry (work or
-fenced) of that channel and direction is cancelled when it reaches the head
-(checked against the ``error`` bit, not by tag order, so no other channel's
-fence is affected). Its completion posts BUS_ERR(dir, chan, kind) and parks
-the channel until a reset. Read data of a failed transaction are discarded
-before the pool.
+Answers. An ACK or ERR may come in the clock that accepts its beat; that beat
+counts as accepted for the match. Answers are taken only while CYC is high.
+The beat issuer (candidate choice, context, STB/ADR/WE/SEL/DAT, receive
+prefetch) is ``mdh_wbm_issue``; each table slot keeps what it needs to issue
+its transaction again (first address, beats, select, write word, pool
+address). An event fenced on a write that failed or was cancelled is not
+written: its slot is a hole, as an event write that got ERR (so no FRAME_DONE
+is written for a status write that failed).
+
+Bus errors. ERR ends its beat. The master offers no more beats of that
+transaction and keeps CYC high while it collects the other outstanding
+answers, so behind a slave that answers every beat other channels'
+transactions complete with nothing repeated. The failing channel's ``error``
+bit is set at once; every queued entry (work or fenced) of that channel and
+direction is cancelled when it reaches the head (checked against the
+``error`` bit, not by tag order, so no other channel's fence is affected);
+event writes are never cancelled by a channel's ``error`` bit. Its completion
+posts BUS_ERR(dir, chan, kind) and parks the channel until a reset. Read data
+of a failed transaction are discarded before the pool. One more beat of the
+failing transaction may already have been accepted in the ERR clock.
+
+Bus abort. Interconnects that end the slave-side cycle at ERR send no more
+answers. A timer starts at an ERR and stays armed until CYC falls; it counts
+clocks with beats outstanding and no answer, and any answer restarts it. After
+``BUS_TIMEOUT`` silent clocks the master ends the cycle (``BUS_TIMEOUT`` must
+be at least the slave's longest answer latency): CYC and STB low for two
+clocks, every outstanding beat abandoned (the interconnect must send no
+answer of an abandoned cycle once CYC has been low for a clock). Slots older
+than the oldest unanswered one are complete and retire; that slot retires
+failed if it got the ERR or only part of its answers (the slave went silent
+inside it: its channel's ``error`` bit is set too);
+every younger slot has no answer yet (answers are in order) and is issued
+again from its first beat, in table order, before any new transaction, or
+cancelled if its channel now has ``error`` set (cancelled slots retire in
+table order, so tags complete in order). A receive write is re-issued from the
+pool (``rp`` advances only at its completion): the prefetch is emptied, pool
+reads in flight are discarded and the stream restarts at that slot's pool
+address. A transmit read keeps its response-buffer reservation; a failed read
+returns what it did not push at retire. Writes are idempotent except against
+software: see the known issues.
 
 Reset of a channel (DMA part). Set ``error`` (which cancels every queued entry
 of the channel, as above), wait until its service has completed (the service
@@ -828,12 +909,39 @@ and output delays. ERR answers: an unmapped address, any access with ``SEL`` not
 swap is pending or copying. A command write while the command FIFO is full
 stalls; it is not an error.
 
-Commands. ``CMD`` = ``{op, dir, chan}`` goes into an 8-deep FIFO. The executor
-takes one command per cycle and starts its first step; only reset makes it wait
-(for the DMA to quiesce the channel, at most the four transactions of the
-service table, about 150 cycles). Later steps are chained by the units
-themselves, so a stop waiting for a long frame never blocks another command.
-CMD_DONE(op, dir, chan) is posted by the unit that finishes last:
+Commands. ``CMD`` = ``{op, dir, chan}`` goes into an 8-deep FIFO. Start,
+stop, abort and reset are ordered per channel and direction; kick acts at
+once, is never held, and posts its CMD_DONE at once, outside that order. Per
+direction a RAM of C 15-bit entries (``mdh_cmd``, ``mdh_cmd_step``; 2P_1024x16
+in line-card, flops in minimal) holds the running command (op, step, the
+completions it waits for, a 2-bit tag, steps still to launch) and at most one
+held op. The executor takes one event per cycle (E0 pick: engine completions,
+then DMA completions, then launches, then a new command; E1 RAM read; E2 RAM
+output registered; E3 forward from the three writes in flight and update; W0
+write), so the FIFO head never waits for another channel. Steps leave through
+one launch FIFO per direction (C deep; an entry is in it at most once), so a
+completion never waits for room towards a unit. A new command:
+
+- nothing running: it starts;
+- reset: ends the running and the held command (each posts CMD_DONE with
+  ``RESULT`` 1), then starts;
+- abort while a stop is running: ends the stop and the held command
+  (``RESULT`` 1), then starts;
+- otherwise, nothing held: it is held and starts when the running command
+  posts its CMD_DONE;
+- otherwise: refused, CMD_DONE with ``RESULT`` 2 at once.
+
+The executor alone launches steps (engine tokens, DMA commands) and posts
+CMD_DONE, in command order per channel and direction (a refusal is posted at
+once, before earlier commands of its channel still running; a reset that finds
+a reset running takes over its steps). Each step carries the
+entry's tag and the unit's completion echoes it; a completion whose tag or op
+is not the running step's belongs to an ended command and is dropped. The DMA
+keeps one pending step (stop, drain, abort) with its tag per channel and
+direction; a newer step replaces it. The engines answer a token once it has
+passed. The transmit stop's last step is ``DmaDrain`` (the engine stopped and
+every sent frame written back); the transmit abort rewinds once the engine has
+stopped. The steps of each op:
 
 =======  =================================================  =================================================
 Op       Receive                                            Transmit
@@ -857,9 +965,11 @@ kick     unpark if parked for an empty ring (not for a      same
          bus error); if queued, ``dirty``
 =======  =================================================  =================================================
 
-Reset ends any stop or abort in progress on that channel and direction; only
-the reset's CMD_DONE is posted. A second command to a channel is applied in
-order behind the first (tokens and DMA steps keep FIFO order).
+A transmit stop token that finds the channel skipping a frame (SKIP) finishes
+the skip and stops at the next header; a transmit stop that cannot finish (the
+DMA cannot fit the frame it is reading, the line down) is ended by an abort or
+a reset. A stop or abort of a channel in BUS_ERR completes once the engine has
+stopped.
 
 Events. Sources post ``{type, dir, chan, info, fence}`` into a 16-deep staging
 FIFO (round robin over sources; every source can wait, so the FIFO applies
@@ -873,8 +983,12 @@ returns, the next entry written is an OVERFLOW event carrying the count N,
 and ``EQ_LOST`` is reduced by N (drops after N was taken stay counted). An event
 write that gets ERR leaves a hole: ``EQ_PROD`` passes it, ``EQ_LOST`` counts
 it and ``IRQ_STATUS.BUS_ERR`` is set; its slot keeps the stale ``PHASE``.
+While ``CTRL.EQ_EN`` = 0 the writer takes events from staging and writes
+none: each counts in ``EQ_LOST`` (and is reported by the OVERFLOW event once
+the queue is enabled), so no source waits for software to set the queue up.
 Writing ``EQ_BASE`` or ``EQ_SIZE`` clears ``alloc``, ``EQ_PROD`` and
-``EQ_CONS``. Rings stay the truth: software that sees OVERFLOW rescans them.
+``EQ_CONS``; it answers ERR while ``EQ_EN`` = 1 or an event write is
+outstanding (``STATUS.EQ_BUSY``). Rings stay the truth: software that sees OVERFLOW rescans them.
 
 Interrupt coalescing. ``irq_o`` = OR of ``IRQ_STATUS & IRQ_ENABLE``.
 ``IRQ_STATUS.EV`` is a level, not a latch: it is 1 while ``EQ_PROD -
