@@ -20,16 +20,26 @@ Item                                   Reason / state
 Frame at a loss of alignment           ``line_ok`` is sampled one slot ahead, so a closing flag
                                        sent in the slot where alignment is lost is discarded and
                                        the frame counts as sent (R10); LOA is reported
-Transmit stop, clock stopped           with the bit clock stopped a transmit stop completes only
-                                       when the clock returns (``tx_down_clk_stop``)
-Stop then start on a running channel   a start only acts from STOPPED, so a start while a stop
-                                       is still pending leaves the channel to stop (documents
-                                       silent); tests avoid the sequence
-Status-write ERR                       the descriptor fetch reads word 1 first, so an
-                                       address-based ERR on it shows as kind 1; kind 2 is not
-                                       reachable with the memory model's ERR option
 Early frame pulse                      an early pulse costs two bad frames, a late one one; the
                                        plan's "one, not two" holds for late pulses only
+Re-issue after a bus abort            behind an interconnect that drops the cycle at ERR, a
+                                       status write, write-back or event write in flight behind
+                                       the failing transfer may have been performed and is
+                                       performed again on re-issue, up to ``BUS_TIMEOUT`` plus
+                                       the re-issued beats later; software that re-arms that
+                                       descriptor inside the window sees it overwritten (design
+                                       review T8). Not fixed; no test
+Transmit commit at retire              an older transmit read's commit at retire also closes a
+                                       word that a younger burst pushed in the same clock; if
+                                       that younger burst then fails, its first word reaches the
+                                       pool. Only the failing channel is affected, and it needs
+                                       a reset anyway. Found by reading; no test
+Per-channel DMA command state          the DMA keeps each channel's pending command step and
+                                       tag, and its bus-error flag, in flops (about 7 k more in
+                                       line-card), where a RAM would serve
+Command executor timing                its update stage (about 20 logic levels, estimated) is
+                                       not yet timed in ``make synth``
+``mdh_dma.sv`` size                    939 lines, past the 600-line split guide
 =====================================  ==========================================================
 
 Not built or not run yet
