@@ -148,44 +148,29 @@ def after_prev(sc, cmd):
     return prev['frame'] + cmd['after_prev']
 
 
-def cmd_results(seq):
-    """RESULT of each command of one channel and direction, in write order
-    (plan D2): 1 when a later reset finds it pending, 0 when it was done;
-    both when the reset is written right behind it (the same program group)
-    and it may just have completed. seq: dicts with op, f (frame of the
-    program group) and done (frame of its completion, None: never before the
-    reset). A reset that lands near an earlier command's completion raises."""
-    out = []
-    for j, x in enumerate(seq):
-        r = next((y for y in seq[j + 1:] if y['op'] == 'reset'), None)
-        done = x['done']
-        if r is None:
-            if done is None:
-                raise CaseError('a command that never completes')
-            out.append(0)
-            continue
-        pending = done is None or done > r['f'] + 1.0
-        if x['f'] == r['f']:
-            out.append(1 if pending else (0, 1))
-        elif pending:
-            out.append(1)
-        elif done <= r['f'] - 0.25:
-            out.append(0)
-        else:
-            raise CaseError('a reset at frame %d lands near the completion of an earlier %s'
-                            % (r['f'], x['op']))
-    return out
+NEAR_BITS = 2     # channel bits within which two commands of one program group may pass
+
+
+def set_result(cmd, res):
+    """RESULT of a command (plan D5): 0 done, 1 ended by a later abort or
+    reset, 2 refused; a tuple lists the values allowed."""
+    old = cmd.get('result', 0)
+    if res == (0, 1) and old in (1, 2):
+        return
+    cmd['result'] = res
 
 
 class RxCommands:
     """One receive channel's stream decoded with its commands as the command
-    executor runs them (plan D1): a command starts when every earlier one of
-    the channel has posted CMD_DONE, except abort and reset, which start at
-    once. A stop is pending from its token to the frame end it waits for;
-    the commands behind it apply `delay` bits after that. An abort completes
-    a pending stop; a reset ends it and those behind it. With record, each
-    command gets rx_done (stream index of its completion, None if a reset
-    ended it)."""
+    executor runs them (plan D2, D3): per channel and direction the running
+    command and at most one held. A stop runs from its token to the frame end
+    it waits for; the command written behind it is held and applies `delay`
+    bits after that end; one more is refused (RESULT 2). An abort or a reset
+    ends the running stop and the held command (RESULT 1) and starts at once.
+    Every other command completes at once in the model, but may still run
+    when the next one of the same program group arrives. A kick is never
+    held. With record, each command gets rx_done (stream index of its
+    completion, None if ended) and result."""
 
     def __init__(self, bits, pooled, delay, record, margin):
         self.bits = bits
@@ -196,15 +181,23 @@ class RxCommands:
         self.delay = delay
         self.record = record
         self.margin = margin
-        self.stop_cmd = None
-        self.waiting = []
+        self.stop_cmd = None      # the running stop that waits for its frame end
+        self.stop_at = None       # where it was written
+        self.held = None          # (op, cmd) held behind it
         self.apply_at = None
+        self.group_at = None
+        self.group = []           # commands written back to back at group_at
+        self.last_end = None      # where the latest running stop completed
         self.last_abort = None    # (index, frame it closed) of the latest abort
         self.unsure = []          # ends of frames an abort closed right before a reset
 
     def _done(self, cmd, pos):
         if self.record:
             cmd['rx_done'] = pos
+
+    def _result(self, cmd, res):
+        if self.record:
+            set_result(cmd, res)
 
     def _collect(self):
         self.frames.extend((self.epoch, fr) for fr in self.rxr.frames)
@@ -220,6 +213,7 @@ class RxCommands:
         if pends:
             r.stopped_at = None
             self.stop_cmd = cmd
+            self.stop_at = idx
             self._done(cmd, None)
         else:
             self._done(cmd, idx)
@@ -227,7 +221,8 @@ class RxCommands:
     def _stop_done(self, pos):
         self._done(self.stop_cmd, pos)
         self.stop_cmd = None
-        if self.waiting:
+        self.last_end = pos
+        if self.held is not None:
             self.apply_at = pos + self.delay
 
     def run_to(self, idx):
@@ -244,49 +239,92 @@ class RxCommands:
             # stopped since the stop's end: the bits up to apply_at are ignored
             self.at = self.apply_at
             self.apply_at = None
-            waiting, self.waiting = self.waiting, []
-            for k, (op, cmd) in enumerate(waiting):
-                if self.stop_cmd is not None:
-                    self.waiting = waiting[k:]
-                    break
-                self._apply(op, cmd, self.at)
+            op, cmd = self.held
+            self.held = None
+            self._apply(op, cmd, self.at)
+
+    def _stop_end_probe(self, idx):
+        """Where the running stop would end, looking one margin ahead, or None."""
+        probe = copy.deepcopy(self.rxr)
+        probe.run(self.bits, idx, min(len(self.bits), idx + self.margin))
+        return probe.stopped_at if probe.state == hdlc.STOPPED else None
+
+    def _end_running(self, idx):
+        """A reset or an abort ends the running stop and the held command
+        (plan D3): RESULT 1, unless the stop ends right then (both allowed)."""
+        res = 1
+        end = self._stop_end_probe(idx) if self.record else None
+        if self.stop_at == idx and self.rxr.first < 0:
+            # written right behind a stop that waits for the next flag of the idle
+            # (no frame data): it may just have completed
+            res = (0, 1)
+        elif end is not None and (self.stop_at != idx or end - idx <= NEAR_BITS):
+            raise CaseError('rx: a reset or abort lands near the end of the frame a '
+                            'stop waits for')
+        self._result(self.stop_cmd, res)
+        if self.held is not None:
+            self._result(self.held[1], res)
+            self._done(self.held[1], None)
+        self.stop_cmd = None
+        self.held = None
+        self.apply_at = None
 
     def command(self, op, cmd, idx, cuts=None):
         self.run_to(idx)
         r = self.rxr
-        busy = self.stop_cmd is not None or bool(self.waiting)
-        if busy and op not in ('abort', 'reset'):
-            self.waiting.append((op, cmd))
+        if op == 'kick':
+            self._result(cmd, 0)
+            self._apply(op, cmd, idx)          # plan D1: never held, done at once
+            return
+        if self.record and self.last_end is not None and \
+                0 <= idx - self.last_end < self.margin // 4:
+            raise CaseError('rx %s right after a stop completed: held or not is open' % op)
+        if idx != self.group_at:
+            self.group_at, self.group = idx, []
+        prior = self.group
+        self.group = prior + [(op, cmd)]
+        if self.stop_cmd is not None and op not in ('abort', 'reset'):
+            # held, or started right after the stop: the same unless a third is refused
+            end = self._stop_end_probe(idx) if self.record else None
+            same = self.stop_at == idx and (self.rxr.first < 0 or end is None or
+                                             end - idx > NEAR_BITS)
+            if end is not None and not same or same and self.held is not None and \
+                    self.rxr.first < 0:
+                raise CaseError('rx %s near the end of the frame a stop waits for' % op)
+            if self.held is None:
+                self.held = (op, cmd)
+                self._done(cmd, None)
+                self._result(cmd, 0)
+            else:
+                self._result(cmd, 2)           # refused at once
+                self._done(cmd, idx)
             return
         if op == 'reset':
             if cuts is not None and r.state == hdlc.OPEN and r.first >= 0:
                 cuts.append({'epoch': self.epoch, 'first': r.first,
                              'octets': len(r.octets), 'at': idx})
-            if busy and self.record:
-                # a stop that would end within the margin may beat the reset
-                probe = copy.deepcopy(r)
-                probe.run(self.bits, idx, min(len(self.bits), idx + self.margin))
-                end = probe.stopped_at if probe.state == hdlc.STOPPED else None
-                if self.stop_cmd is not None:
-                    self._done(self.stop_cmd, end)
-                for _, x in self.waiting:
-                    self._done(x, None if end is None else end + self.delay)
-            self.stop_cmd = None
-            self.waiting = []
-            self.apply_at = None
+        if op == 'reset':
+            # written right behind them: they may still run (RESULT 1) or be done
+            for _, x in prior:
+                self._result(x, (0, 1))
+        if self.stop_cmd is not None:
+            self._end_running(idx)
+        elif len(prior) >= 2 and op != 'reset':
+            raise CaseError('rx: three commands back to back; the third may be held or refused')
+        elif op == 'abort' and prior and prior[-1][0] == 'stop':
+            self._result(prior[-1][1], (0, 1))
         if op == 'reset' and self.last_abort is not None and self.last_abort[0] == idx:
             # written right behind the abort: its frame's status may be dropped
             self.unsure.append(self.last_abort[1].end)
         n = len(self.frames)
+        self._result(cmd, 0)
         self._apply(op, cmd, idx)
         if op == 'abort':
             self.last_abort = (idx, self.frames[-1][1]) if len(self.frames) > n else None
-            if self.stop_cmd is not None:
-                self._stop_done(idx)
 
     def finish(self):
         self.run_to(len(self.bits))
-        if self.record and (self.stop_cmd is not None or self.waiting):
+        if self.record and (self.stop_cmd is not None or self.held is not None):
             raise CaseError('receive commands still pending at the end of the stimulus')
         return self.frames
 
@@ -450,6 +488,23 @@ def pool_model(frames, o, sc, refill_idx):
     return out, ring_parks(ends, first, rx['desc_limit'], [(r, True) for r in refill_idx])
 
 
+def rx_stop_drained(frames, pool, o, refill_idx, pos):
+    """A receive stop completes once the DMA has written the status of every
+    frame in the pool (architecture, Commands: rp = wp; it waits while the ring
+    is empty). Frames beyond the descriptors given wait in the pool for the
+    refill, which gives every descriptor. Returns where the pool is drained
+    for a stop whose engine stopped at pos, None if never."""
+    given = o['rx']['desc_limit']
+    refills = sorted(refill_idx)
+    if given is None or any(r <= pos for r in refills):
+        return pos
+    stored = sum(1 for fr, p in zip(frames, pool) if p is not None and fr.end < pos)
+    if stored <= given:
+        return pos
+    later = [r for r in refills if r > pos]
+    return later[0] if later else None
+
+
 def ring_parks(ends, first, owned0, kicks):
     """Receive ring-empty parks of one ring epoch (architecture, DMA engine,
     receive plan item 1): the DMA parks, and posts RING_EMPTY, each time it
@@ -584,6 +639,29 @@ def rx_epoch_parks(sc, c, epochs, n_epochs, err, cuts=()):
     return parks
 
 
+def rx_stops_on_pool(sc, c, frames, pool, refill_idx):
+    """Completion of the stops of a channel with withheld descriptors: a stop
+    waits for the refill's kick when frames wait in the pool (the kick is never
+    held behind it, plan D1). A command written while such a stop still runs is
+    not modelled."""
+    o = sc.chans[c]
+    cap = sc.rx_cap[c]
+    cmds = sorted(sc_rx_cmds(sc, c), key=lambda x: x[0])
+    for j, (f, op, cmd) in enumerate(cmds):
+        if op != 'stop' or cmd.get('rx_done') is None:
+            continue
+        end = rx_stop_drained(frames, pool, o, refill_idx, cmd['rx_done'])
+        if end is None:
+            raise CaseError('rx stop on channel %d waits for descriptors that never come' % c)
+        if end == cmd['rx_done']:
+            continue
+        if any(cap[f2] <= end + margin_bits(cap, frame_at(cap, end), 1) for f2, _, _ in cmds[j + 1:]):
+            raise CaseError('rx command on channel %d while a stop waits for descriptors: '
+                            'not modelled' % c)
+        cmd['rx_done'] = end
+        cmd['done_f'] = frame_time(cap, end)
+
+
 def rx_expect(sc, decoded, alt=None, cuts=None, unsure=None):
     """Expected rings (per channel, per epoch) and receive events. A frame in
     unsure (decode_rx) has its FRAME_DONE, and the ring-empty park at its
@@ -605,6 +683,7 @@ def rx_expect(sc, decoded, alt=None, cuts=None, unsure=None):
             if any(op == 'kick' for _, op, _ in sc_rx_cmds(sc, c)):
                 raise CaseError('kick commands on channel %d besides its refills' % c)
             pool, parks = pool_model([fr for _, fr in tagged], o, sc, refill_idx)
+            rx_stops_on_pool(sc, c, [fr for _, fr in tagged], pool, refill_idx)
         else:
             pool, parks = [(None, False)] * len(tagged), None
         err = [b for b in sc.bus_errors if b['dir'] == 'rx' and b['chan'] == c]
@@ -711,7 +790,12 @@ class TxTimeline:
         self.dry = []            # ring-empty parks: channel bit positions
         self.free = 0
         self.underrun = {}       # ring index (epoch 0) -> octets sent before the abort
-        self.stop_frame = None   # (out index, item) of the frame a pending stop waits for
+        self.stop_frame = None   # (out index, item) of the frame a running stop waits for
+        self.stop_cmd = None     # that stop
+        self.held = None         # the command held behind it
+        self.group_t = None
+        self.group = []          # commands written back to back at group_t
+        self.start_kick = None   # frame of the kick of a start held behind a stop
 
     def nbits(self, payload):
         return tx_bits(payload, self.tx['fcs'])
@@ -828,11 +912,133 @@ class TxTimeline:
         return cur
 
     def pending_until(self, t):
-        """End of the frame a stop still waits for at t, or None (plan D1:
-        later commands but a reset wait for it)."""
+        """End of the frame a running stop still waits for at t, or None."""
         if self.stop_frame is not None and t < self.stop_frame[1]['e']:
             return self.stop_frame[1]['e']
         return None
+
+    def abort_stop(self, t):
+        """An abort while a stop waits for its frame (plan D3): the stop ends and
+        the frame is aborted on the line now; it counts as sent and is written
+        back; the descriptors after it stay owned (head rewound to the tail)."""
+        k, it = self.stop_frame
+        m = margin_bits(self.cap, frame_at(self.cap, t))
+        if t - it['s'] < m or it['e'] - t < m:
+            raise CaseError('tx channel %d: abort near a frame boundary' % self.o['chan'])
+        self.out[k] = dict(it, kind='abort', e=t, wb=True)
+        self.stop_frame = None
+        self.free = t
+
+    def command(self, cmd, t):
+        """One command as the executor runs it (plan D2, D3): a stop runs until
+        the frame it waits for has been sent; the command behind it is held and
+        applied at that end, one more is refused (RESULT 2); an abort or a
+        reset ends the stop and the held command (RESULT 1) and runs at once.
+        Other commands complete at once here, but may still run when the next
+        one of the same program group arrives. A kick is never held."""
+        op = cmd['op']
+        self.flush(t)
+        if self.start_kick is not None:
+            raise CaseError('tx %s on channel %d after a start held behind a stop: not '
+                            'modelled' % (op, self.o['chan']))
+        done = t
+        if op == 'kick':
+            set_result(cmd, 0)
+            self.kick(t)
+            cmd['done_f'] = frame_time(self.cap, t)
+            return
+        if t != self.group_t:
+            self.group_t, self.group = t, []
+        prior = self.group
+        self.group = prior + [cmd]
+        wait = self.pending_until(t)
+        if wait is not None:
+            # written in a later group than the stop, its time is less sure
+            if not any(x is self.stop_cmd for x in prior) and \
+                    wait - t < margin_bits(self.cap, frame_at(self.cap, t), 1):
+                raise CaseError('tx %s on channel %d near the end of the frame a stop waits '
+                                'for' % (op, self.o['chan']))
+            if op in ('reset', 'abort'):
+                set_result(self.stop_cmd, 1)
+                if self.held is not None:
+                    set_result(self.held, 1)
+                    self.held = None
+                self.stop_cmd = None
+                set_result(cmd, 0)
+                if op == 'reset':
+                    self.reset(t, cmd.get('frames_bytes', []))
+                else:
+                    self.abort_stop(t)
+            elif self.held is None:
+                self.held = cmd
+                cmd['held'] = True
+                set_result(cmd, 0)
+                done = wait
+            else:
+                set_result(cmd, 2)             # refused at once
+            cmd['done_f'] = frame_time(self.cap, done)
+            return
+        if len(prior) >= 2 and op != 'reset':
+            raise CaseError('tx: three commands back to back on channel %d; the third may be '
+                            'held or refused' % self.o['chan'])
+        if op == 'reset':
+            for x in prior:
+                set_result(x, (0, 1))
+        elif op == 'abort' and prior and prior[-1]['op'] == 'stop':
+            set_result(prior[-1], (0, 1))
+        set_result(cmd, 0)
+        # written behind another command of its group, a start may be held: its
+        # kick waits for the start's CMD_DONE (a kick is never held)
+        cmd['kick_wait'] = bool(prior)
+        done = self._apply(cmd, t)
+        if done > t:
+            self.stop_cmd = cmd
+        cmd['done_f'] = frame_time(self.cap, done)
+
+    def _apply(self, cmd, t):
+        op = cmd['op']
+        if op == 'start':
+            if not self.running and not self.queue:
+                raise CaseError('tx start on channel %d with nothing to send: the start '
+                                'and its kick park on the empty ring; not modelled'
+                                % self.o['chan'])
+            self.start(t)
+        elif op == 'stop':
+            return self.stop(t)
+        elif op == 'abort':
+            self.abort(t)
+        elif op == 'reset':
+            self.reset(t, cmd.get('frames_bytes', []))
+        else:
+            raise CaseError('unknown command %s' % op)
+        return t
+
+    def flush(self, t):
+        """At the end of the frame a stop waits for (t None: the end of the
+        run), the stop completes and the held command is applied. A held start
+        sends from its kick, two line frames after the end (the program kicks
+        once the start is done); the frames themselves are the same."""
+        if self.stop_cmd is None:
+            return
+        end = self.stop_frame[1]['e']
+        if t is not None and t < end:
+            return
+        if t is not None and t - end < margin_bits(self.cap, frame_at(self.cap, end), 1) // 4:
+            raise CaseError('tx command on channel %d right after a stop completed: held or '
+                            'not is open' % self.o['chan'])
+        self.stop_cmd = None
+        cmd, self.held = self.held, None
+        if cmd is None:
+            return
+        if cmd['op'] == 'start':
+            kf = int(frame_time(self.cap, end)) + 2
+            if kf + 1 >= len(self.cap):
+                raise CaseError('tx start on channel %d held past the end' % self.o['chan'])
+            cmd['kick_frame'] = kf
+            self._apply(cmd, self.cap[kf])
+            self.start_kick = kf
+        else:
+            self._apply(cmd, end)
 
     def stop(self, t):
         """Returns the channel bit position where the stop completes."""
@@ -955,30 +1161,9 @@ def tx_expect(sc):
         else:
             raise CaseError('tx command needs at_frame, during or after_prev')
         cmd['frame'] = f
-        t = tl.cap[f]
-        op = cmd['op']
-        # plan D1: behind a pending stop every command but reset waits for it
-        wait = tl.pending_until(t)
-        if wait is not None and op != 'reset':
-            t = wait
-        done = t
-        if op == 'start':
-            if not tl.running and not tl.queue:
-                raise CaseError('tx start on channel %d with nothing to send: the start '
-                                'and its kick park on the empty ring; not modelled' % c)
-            tl.start(t)
-        elif op == 'stop':
-            done = tl.stop(t)
-        elif op == 'abort':
-            tl.abort(t)
-        elif op == 'reset':
-            tl.reset(t, cmd.get('frames_bytes', []))
-        elif op == 'kick':
-            tl.kick(t)
-        else:
-            raise CaseError('unknown command %s' % op)
-        cmd['done_f'] = frame_time(tl.cap, done)
+        tl.command(cmd, tl.cap[f])
     for c, tl in timelines.items():
+        tl.flush(None)
         tl.finish(tl.cap[sc.nframes - 2])
         errs = [b for b in sc.bus_errors if b['dir'] == 'tx' and b['chan'] == c]
         if errs:

@@ -4,7 +4,7 @@
 import math
 
 from cases import CaseError
-from expect import OPS, DIRS, EV_CMD_DONE, EV_LOA, clk_loss_loa, cmd_results, setup_events, \
+from expect import OPS, DIRS, EV_CMD_DONE, EV_LOA, EV_OVERFLOW, clk_loss_loa, setup_events, \
     hold_window
 
 REG = {'ID': 0x000, 'VERSION': 0x004, 'CAPS': 0x008, 'CTRL': 0x00C, 'STATUS': 0x010,
@@ -13,7 +13,8 @@ REG = {'ID': 0x000, 'VERSION': 0x004, 'CAPS': 0x008, 'CTRL': 0x00C, 'STATUS': 0x
        'EQ_PROD': 0x038, 'EQ_CONS': 0x03C, 'EQ_LOST': 0x040, 'IRQ_STATUS': 0x044,
        'IRQ_ENABLE': 0x048, 'COAL_COUNT': 0x04C, 'COAL_TIME': 0x050}
 EVQ_REGS = ('EQ_PROD', 'EQ_CONS', 'EQ_LOST', 'IRQ_STATUS', 'IRQ_ENABLE', 'COAL_COUNT',
-            'COAL_TIME')
+            'COAL_TIME', 'CTRL', 'EQ_BASE', 'EQ_SIZE')
+CTRL_ENABLE, CTRL_EQ_EN = 1, 2          # plan E1: CTRL.EQ_EN, bit 1
 ID_VALUE = 0x4D444843
 RX_MAP, TX_MAP = 0x10000, 0x14000             # shadow windows
 CHAN_CFG = 0x40000
@@ -147,6 +148,15 @@ def plan_memory(sc, mem, rx_rings, tx_timelines):
 
 INIT_WAIT_US = 200      # reset sweep of the context RAMs
 SWAP_WAIT_US = 400      # a swap waits for its highway's next frame, then copies
+KICK_WAIT_US = 200      # a start held behind a reset: the reset quiesces the channel's DMA
+# No event can come before this many microseconds after reset: the first is the
+# first alignment, a pulse and then a whole good frame after the lanes leave reset.
+FIRST_EVENT_US = 100.0
+
+
+def sweep_us(sc):
+    """Reset sweep, 2 * H * S cycles at 80 MHz (architecture, Clocks, resets)."""
+    return 2 * sc.H * sc.S / 80.0
 
 
 def setup(sc, prog, eq_base, eq_size, rx_plan, tx_plan, tx_timelines, events):
@@ -165,8 +175,15 @@ def setup(sc, prog, eq_base, eq_size, rx_plan, tx_plan, tx_timelines, events):
         prog.w(REG['COAL_COUNT'], bring['coal_count'])
         prog.w(REG['COAL_TIME'], bring['coal_time'])
         prog.w(REG['IRQ_ENABLE'], bring['irq_enable'])
-        if bring['order'] == 'enable_first':
-            prog.w(REG['CTRL'], 1)
+    # plan E1: no event is written before CTRL.EQ_EN = 1, so it follows the queue's
+    # setup at once; enable_first sets ENABLE with it
+    ctrl = CTRL_EQ_EN | (CTRL_ENABLE if bring and bring['order'] == 'enable_first' else 0)
+    prog.w(REG['CTRL'], ctrl)
+    if bring:
+        prog.r(REG['CTRL'], ctrl, CTRL_ENABLE | CTRL_EQ_EN)
+    eq_en_at = (sweep_us(sc) if bring else 0.0) + line_cost(x for x in prog.lines if x[:2] != 'P ')
+    if eq_en_at > FIRST_EVENT_US:
+        raise CaseError('CTRL.EQ_EN at about %.0f us: events could come before it' % eq_en_at)
     prog.lines.append('# descriptor rings and transmit frames')
     for c, p in sorted(rx_plan.items()):
         rx_ring_lines(prog, p, sc.chans[c]['rx']['buf_size'], 0, 0, p['limit'])
@@ -205,19 +222,27 @@ def setup(sc, prog, eq_base, eq_size, rx_plan, tx_plan, tx_timelines, events):
     if bring:
         prog.poll(REG['MAP_BUSY'], 0, 0xFFFFFFFF, SWAP_WAIT_US)
     else:
-        prog.w(REG['CTRL'], 1)
+        prog.w(REG['CTRL'], CTRL_EQ_EN | CTRL_ENABLE)
     prog.lines.append('# reset and start the channels')
     cmds = []
     for c in sorted(rx_plan):
         cmds += [('reset', 'rx', c), ('start', 'rx', c)]
+    kicks = []
     for c in sorted(tx_plan):
         cmds.append(('reset', 'tx', c))
         if tx_timelines[c].setup_start:
-            cmds += [('start', 'tx', c), ('kick', 'tx', c)]
+            cmds.append(('start', 'tx', c))
+            kicks.append(('kick', 'tx', c))
     for op, d, c in cmds:
         prog.w(REG['CMD'], cmd_word(op, d, c))
+    # plan D1: a kick is never held, so it waits until the start (held behind the
+    # reset) is done; a kick that came first would be lost with the reset's state
+    for op, d, c in kicks:
+        prog.lines.append('V %d 1 %d %04x 1 %d' % (EV_CMD_DONE, c, OPS['start'], KICK_WAIT_US))
+        prog.w(REG['CMD'], cmd_word(op, d, c))
+    cmds += kicks
     if bring and bring['order'] == 'enable_last':
-        prog.w(REG['CTRL'], 1)
+        prog.w(REG['CTRL'], CTRL_EQ_EN | CTRL_ENABLE)
     events.extend(setup_events(sc, swaps, [(OPS[op], DIRS[d], c) for op, d, c in cmds]))
 
 
@@ -269,24 +294,37 @@ def map_changes(sc, groups, events):
 
 
 def commands(sc, groups, rx_plan, tx_plan, tx_timelines, events):
-    seqs = {}
+    """Timed commands with their CMD_DONE events. INFO = OP | RESULT << 4 (plan D5),
+    RESULT as the receive and transmit models found it (0, 1 or 2, or the values
+    allowed). A V line waits for a command's CMD_DONE where the case asks
+    (within_us) and before the kick of a start that may be held: a kick is never
+    held (plan D1), so it follows the start's CMD_DONE."""
+    waits = []
 
-    def command(g, op, d, c, f, done=None):
+    def command(g, op, d, c, f, res=0):
         g['lines'].append('W %05x %08x' % (REG['CMD'], cmd_word(op, d, c)))
-        seqs.setdefault((c, d), []).append({'op': op, 'f': f, 'done': done, 'ev': len(events)})
-        events.append((6, DIRS[d], c, OPS[op], f + 0.1))
+        info = tuple(OPS[op] | r << 4 for r in res) if isinstance(res, tuple) else \
+            OPS[op] | res << 4
+        events.append((EV_CMD_DONE, DIRS[d], c, info, f + 0.1))
+        return info
+
+    def wait_done(g, d, c, us):
+        # filled in below, when every CMD_DONE expected before it is known
+        waits.append((g, len(g['lines']), len(events) - 1, us))
+        g['lines'].append(None)
 
     for c, tl in sorted(tx_timelines.items()):
         sf = tl.tx['start_frame']
         if sf is not None:
             g = groups.at(sc.chans[c]['hwy'], sf)
-            command(g, 'start', 'tx', c, sf, sf)
-            command(g, 'kick', 'tx', c, sf, sf)
+            command(g, 'start', 'tx', c, sf)
+            command(g, 'kick', 'tx', c, sf)
     epochs = {}
     pending = {}
     for cmd in sc.cmds:
         c, d, op, f = cmd['chan'], cmd.get('dir', 'rx'), cmd['op'], cmd['frame']
-        g = groups.at(sc.chans[c]['hwy'], f)
+        hwy = sc.chans[c]['hwy']
+        g = groups.at(hwy, f)
         if op == 'start' and (c, d) in pending:
             # after a reset software sets the ring up again, from index 0
             sub = Program()
@@ -295,10 +333,23 @@ def commands(sc, groups, rx_plan, tx_plan, tx_timelines, events):
             else:
                 tx_ring_lines(sub, tx_plan[c], pending.pop((c, d)))
             g['lines'].extend(sub.lines)
-        done = cmd.get('done_f', f)
-        command(g, op, d, c, f, done)
-        if d == 'tx' and op == 'start' and cmd.get('kick', True):
-            command(g, 'kick', d, c, f, done)
+        res = cmd.get('result', 0)
+        info = command(g, op, d, c, f, res)
+        if cmd.get('within_us'):
+            if isinstance(info, tuple) or res == 2:
+                raise CaseError('within_us on a command whose outcome is open or refused')
+            wait_done(g, d, c, cmd['within_us'])
+        if d == 'tx' and op == 'start' and cmd.get('kick', True) and res != 2:
+            if cmd.get('held'):
+                # held behind a stop: kick after the stop's end, if the start ran
+                if 'kick_frame' in cmd:
+                    kf = cmd['kick_frame']
+                    command(groups.at(hwy, kf), 'kick', d, c, kf)
+            else:
+                if cmd.get('kick_wait') and not isinstance(info, tuple) and \
+                        not cmd.get('within_us'):
+                    wait_done(g, d, c, KICK_WAIT_US)
+                command(g, 'kick', d, c, f)
         if op == 'reset':
             epochs[(c, d)] = epochs.get((c, d), 0) + 1
             pending[(c, d)] = epochs[(c, d)]
@@ -311,29 +362,18 @@ def commands(sc, groups, rx_plan, tx_plan, tx_timelines, events):
         sub = Program()
         rx_ring_lines(sub, p, sc.chans[c]['rx']['buf_size'], 0, p['limit'])
         g['lines'].extend(sub.lines)
-        command(g, 'kick', 'rx', c, rf['frame'], rf['frame'])
-    # plan D2: INFO [5:4] RESULT, 1 for a command a later reset ended
-    for (c, d), seq in sorted(seqs.items()):
-        seq.sort(key=lambda x: (x['f'], x['ev']))          # the order written
-        for x, res in zip(seq, cmd_results(seq)):
-            ev = events[x['ev']]
-            info = tuple(OPS[x['op']] | r << 4 for r in res) if isinstance(res, tuple) else \
-                OPS[x['op']] | res << 4
-            events[x['ev']] = ev[:3] + (info,) + ev[4:]
-    # plan D4: a command that waits holds one of the executor's 8 entries; more than 7
-    # waiting at once would fill the table and hold every channel's commands
-    spans = []
-    for seq in seqs.values():
-        for j, x in enumerate(seq):
-            r = next((y['f'] for y in seq[j + 1:] if y['op'] == 'reset'), None)
-            end = min(v for v in (x['done'], r) if v is not None)
-            if end > x['f'] + 0.25:
-                spans.append((x['f'], end))
-    for f, _ in spans:
-        n = sum(1 for a, b in spans if a <= f < b)
-        if n > 7:
-            raise CaseError('%d commands wait at frame %d: more than the command table holds'
-                            % (n, f))
+        command(g, 'kick', 'rx', c, rf['frame'])
+    # V <type> <dir> <chan> <info> <n> <us>: n counts every such CMD_DONE since the
+    # start, so the ones expected before this one (CMD_DONE come in command order)
+    for g, i, k, us in waits:
+        ev = events[k]
+        same = [e for j, e in enumerate(events) if e[0] == EV_CMD_DONE and e[1:3] == ev[1:3]
+                and (e[4], j) <= (ev[4], k)]
+        if any(isinstance(e[3], tuple) and ev[3] in e[3] for e in same):
+            raise CaseError('CMD_DONE wait on channel %d: an earlier one may carry the same '
+                            'INFO' % ev[2])
+        n = sum(1 for e in same if e[3] == ev[3])
+        g['lines'][i] = 'V %d %d %d %04x %d %d' % (EV_CMD_DONE, ev[1], ev[2], ev[3], n, us)
 
 
 def line_down_program(sc, groups, tx_plan, events):
@@ -390,7 +430,7 @@ def build(sc, rx_rings, tx_timelines, events):
     for ev in sc.events_extra:
         events.append(tuple(ev[:4]) + (ev[4] if len(ev) > 4 else 0.0,))
     events.extend(clk_loss_loa(events))
-    evq = EventQueueModel(1 << eq_size, events)
+    evq = EventQueueModel(1 << eq_size, events, eq_base)
     if sc.bringup:
         evq.coal_count = sc.bringup['coal_count']
         evq.coal_time = sc.bringup['coal_time']
@@ -420,6 +460,12 @@ def build(sc, rx_rings, tx_timelines, events):
                 prog.lines.append(evq.line(line[1], g['f'] + (0.3 if g['settle'] else 0.0)))
             else:
                 prog.lines.append(line)
+    # plan E1: events posted while CTRL.EQ_EN = 0 are not written; the OVERFLOW
+    # event carries their count once the queue is enabled again
+    for ev in evq.dropped:
+        events.remove(ev)
+    for n, t in evq.overflows:
+        events.append((EV_OVERFLOW, 0, 0, n, t))
     prog.lines.append('# let every highway reach the end of the stimulus')
     for h in range(sc.H):
         prog.lines.append('F %d %d' % (h, sc.nframes - 1))
@@ -477,11 +523,15 @@ def line_cost(lines):
 
 
 class EventQueueModel:
-    """Event queue and coalescing per registers.rst, driven by the expected
-    events' estimated times (line frames) and the program's own writes."""
+    """Event queue and coalescing per registers.rst and plan E1, driven by the
+    expected events' estimated times (line frames) and the program's own
+    writes. The setup enables the queue (CTRL.EQ_EN) before any event; while a
+    program line has it at 0, events count in EQ_LOST and are not written, and
+    the OVERFLOW event reports them once it is 1 again and there is space."""
 
-    def __init__(self, size, events):
+    def __init__(self, size, events, base=0):
         self.size = size
+        self.base = base
         self.events = sorted(events, key=lambda e: e[4])
         self.next = 0
         self.alloc = self.prod = self.cons = self.lost = 0
@@ -492,10 +542,14 @@ class EventQueueModel:
         self.coal_time = 0
         self.timer_from = None
         self.now = 0.0
+        self.enabled = True
+        self.dropped = []         # events not written while EQ_EN = 0
+        self.overflows = []       # (N, time) of the OVERFLOW events written
 
     def _overflow(self, t):
         # written as soon as space returns, carrying the drops so far
-        if self.alloc - self.cons < self.size:
+        if self.enabled and self.alloc - self.cons < self.size:
+            self.overflows.append((self.lost, t))
             self.alloc += 1
             self.prod += 1
             self.lost = 0
@@ -503,9 +557,15 @@ class EventQueueModel:
             if self.timer_from is None:
                 self.timer_from = t
 
-    def _post(self, t):
+    def _post(self, ev):
+        t = ev[4]
         if self.pending_ovf:
             self._overflow(t)
+        if not self.enabled:
+            self.lost += 1
+            self.pending_ovf = True
+            self.dropped.append(ev)
+            return
         if self.alloc - self.cons >= self.size:
             self.lost += 1
             self.ovf_sticky = True
@@ -525,7 +585,7 @@ class EventQueueModel:
                 raise CaseError('program check at frame %.1f too close to an event' % t)
             if ev[0] == EV_LOA and ev[3] == 1:
                 self.loa_sticky = True
-            self._post(ev[4])
+            self._post(ev)
             self.next += 1
         if strict and self.next < len(self.events) and self.events[self.next][4] - t < 0.15:
             raise CaseError('program check at frame %.1f too close to an event' % t)
@@ -542,42 +602,54 @@ class EventQueueModel:
 
     def line(self, text, t):
         parts = text.split()
-        op, name = parts[0], parts[1]
+        op = parts[0]
+        if op not in ('R', 'W', 'WE'):
+            return text                   # waits and memory checks pass unchanged
+        name = parts[1]
         needs = '?' in parts or 'prod' in parts
         modelled = needs or (op == 'W' and name in EVQ_REGS)
         if modelled:
-            self.advance(t, strict=needs)
+            # a change of EQ_EN must not fall near an event: which side it is on decides
+            self.advance(t, strict=needs or name == 'CTRL')
         addr = REG[name] if name in REG else int(name, 16)
         if op == 'R':
             mask = int(parts[3], 16) if len(parts) > 3 else 0xFFFFFFFF
             if parts[2] != '?':
                 val = int(parts[2], 16)
             elif name == 'IRQ_STATUS':
+                if self.dropped and mask & 2:
+                    raise CaseError('IRQ_STATUS.OVERFLOW after drops while EQ_EN = 0: not '
+                                    'specified')
                 val = self.irq_status()
             else:
                 val = {'EQ_PROD': self.prod & 0xFFFF, 'EQ_CONS': self.cons & 0xFFFF,
-                       'EQ_LOST': self.lost}[name]
+                       'EQ_LOST': self.lost, 'EQ_BASE': self.base,
+                       'EQ_SIZE': self.size.bit_length() - 1}[name]
             return 'R %05x %08x %08x' % (addr, val & mask, mask)
-        if op in ('W', 'WE'):
-            arg = parts[2]
-            if arg == 'prod':
-                val = self.prod & 0xFFFF
-            else:
-                val = int(arg, 16)
-            if op == 'W' and modelled:
-                if name == 'EQ_CONS':
-                    self.cons = val
-                    self.timer_from = None if self.prod == self.cons else t
-                    if self.pending_ovf:
-                        self._overflow(t)
-                elif name == 'IRQ_STATUS':
-                    if val & 2:
-                        self.ovf_sticky = False
-                    if val & 8:
-                        self.loa_sticky = False
-                elif name == 'COAL_COUNT':
-                    self.coal_count = val
-                elif name == 'COAL_TIME':
-                    self.coal_time = val
-            return '%s %05x %08x' % (op, addr, val)
-        raise CaseError('unknown program item %s' % text)
+        arg = parts[2]
+        if arg == 'prod':
+            val = self.prod & 0xFFFF
+        else:
+            val = int(arg, 16)
+        if op == 'W' and modelled:
+            if name == 'EQ_CONS':
+                self.cons = val
+                self.timer_from = None if self.prod == self.cons else t
+                if self.pending_ovf:
+                    self._overflow(t)
+            elif name == 'IRQ_STATUS':
+                if val & 2:
+                    self.ovf_sticky = False
+                if val & 8:
+                    self.loa_sticky = False
+            elif name == 'COAL_COUNT':
+                self.coal_count = val
+            elif name == 'COAL_TIME':
+                self.coal_time = val
+            elif name == 'CTRL':
+                self.enabled = bool(val & CTRL_EQ_EN)
+                if self.enabled and self.pending_ovf:
+                    self._overflow(t)
+            elif name in ('EQ_BASE', 'EQ_SIZE'):
+                raise CaseError('a program line moves the event queue: not modelled')
+        return '%s %05x %08x' % (op, addr, val)

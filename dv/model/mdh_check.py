@@ -178,9 +178,16 @@ def parse_events(lines):
     return out
 
 
+def unordered_cmd(info):
+    """A kick's CMD_DONE, and a refused command's (RESULT 2), are posted at once:
+    outside the command order of their channel (plan D1, D3)."""
+    return info is not None and (info & 7 == 5 or (info >> 4) & 3 == 2)
+
+
 def compare_events(exp, got, ignore, fails, cmd_order=False):
     """cmd_order: CMD_DONE in command order per channel and direction (plan
-    D2), otherwise as a multiset."""
+    D5), kicks and refused commands as a multiset; otherwise all as a
+    multiset."""
     def group(evs):
         g = {}
         for ev in evs:
@@ -227,6 +234,17 @@ def compare_events(exp, got, ignore, fails, cmd_order=False):
                 continue
             e = sorted(e, key=lambda x: allowed(x)[0])
             g = sorted(g)
+        elif key[0] == 6:
+            eo = [x for x in e if not all(unordered_cmd(v) for v in allowed(x))]
+            eu = [x for x in e if all(unordered_cmd(v) for v in allowed(x))]
+            go = [v for v in g if not unordered_cmd(v)]
+            gu = [v for v in g if unordered_cmd(v)]
+            if matches(eo, go) and unordered(eu, gu):
+                continue
+            if matches(eo, go):
+                e, g = sorted(eu, key=lambda x: allowed(x)[0]), sorted(gu)
+            else:
+                e, g = eo, go
         elif matches(e, g):
             continue
         t, d, c = key

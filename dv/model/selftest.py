@@ -324,8 +324,9 @@ def receiver_commands():
 
 @test
 def receiver_command_sequences():
-    # plan D1/D3 on one receive stream: a stop waits for the frame end, the
-    # commands behind it wait for the stop; abort and reset start at once
+    # plan D2/D3 on one receive stream: a stop runs until its frame end, the
+    # command behind it is held, one more is refused at once; an abort or a reset
+    # ends the stop and the held command; a kick is never held
     bits = two_frames(8).bits
     mid1 = 200
     end1 = hdlc.decode(bits)[0].end + 1         # just past the closing flag
@@ -340,29 +341,38 @@ def receiver_command_sequences():
     got = run([(mid1, 'stop', stop), (mid1 + 10, 'start', start)])
     assert [fr.octets[:2] for fr in got] == [b'AA', b'BB']      # runs again after the stop
     assert stop['rx_done'] == end1 and start['rx_done'] == end1 + 3
-    got = run([(mid1, 'stop', stop), (mid1, 'stop', {})])
-    assert [fr.octets[:2] for fr in got] == [b'AA']
-    got = run([(mid1, 'stop', stop), (mid1 + 10, 'abort', {})])
-    assert len(got) == 1 and got[0].kind == 'cmd_abort' and stop['rx_done'] == mid1 + 10
+    assert stop['result'] == start['result'] == 0
+    stop, start, third = {}, {}, {}
+    got = run([(mid1, 'stop', stop), (mid1 + 10, 'start', start), (mid1 + 20, 'stop', third)])
+    assert [fr.octets[:2] for fr in got] == [b'AA', b'BB']      # the refused stop did nothing
+    assert third['result'] == 2 and third['rx_done'] == mid1 + 20 and start['result'] == 0
+    stop, start, abort = {}, {}, {}
+    got = run([(mid1, 'stop', stop), (mid1 + 10, 'start', start), (mid1 + 20, 'abort', abort)])
+    assert len(got) == 1 and got[0].kind == 'cmd_abort'
+    assert stop['result'] == start['result'] == 1 and start['rx_done'] is None
+    assert abort['result'] == 0 and abort['rx_done'] == mid1 + 20
     stop, start, reset = {}, {}, {}
     got = run([(mid1, 'stop', stop), (mid1, 'start', start), (mid1 + 10, 'reset', reset)])
-    assert got == [] and stop['rx_done'] is None and start['rx_done'] is None
-    # a stop about to end when the reset comes: its end is known
-    got = run([(end1 - 20, 'stop', stop), (end1 - 20, 'reset', reset)])
-    assert stop['rx_done'] == end1
-    # results: back to back either, pending 1, done 0
-    seq = [{'op': 'stop', 'f': 10, 'done': 10.2}, {'op': 'reset', 'f': 10, 'done': 10}]
-    assert expect.cmd_results(seq) == [(0, 1), 0]
-    seq = [{'op': 'stop', 'f': 10, 'done': 30.0}, {'op': 'start', 'f': 12, 'done': 30.0},
-           {'op': 'reset', 'f': 14, 'done': 14}, {'op': 'start', 'f': 20, 'done': 20}]
-    assert expect.cmd_results(seq) == [1, 1, 0, 0]
-    seq = [{'op': 'abort', 'f': 10, 'done': 10}, {'op': 'reset', 'f': 12, 'done': 12}]
-    assert expect.cmd_results(seq) == [0, 0]
+    assert got == [] and stop['result'] == start['result'] == 1 and reset['result'] == 0
+    stop, kick = {}, {}
+    run([(mid1, 'stop', stop), (mid1 + 10, 'kick', kick), (mid1 + 20, 'start', {})])
+    assert kick['rx_done'] == mid1 + 10 and kick['result'] == 0
+    # back to back in a gap: the first may still run when a reset comes
+    first, reset = {}, {}
+    run([(end1 + 30, 'start', first), (end1 + 30, 'reset', reset), (end1 + 40, 'start', {})])
+    assert first['result'] == (0, 1) and reset['result'] == 0
+    # a command written near the end of the frame a stop waits for: open, refused
+    for late in (end1 - 5, end1 + 2):
+        try:
+            run([(mid1, 'stop', {}), (late, 'start', {})])
+        except cases.CaseError:
+            continue
+        raise AssertionError('command near a stop end at %d not refused' % late)
 
 
 @test
 def command_pairs_outcomes():
-    """Expected outcomes of the pair cases, worked out by hand from plan D."""
+    """Expected outcomes of the pair cases, worked out by hand from plan D (v2)."""
     pairs = [(a, b) for a in ('start', 'stop', 'abort', 'reset')
              for b in ('start', 'stop', 'abort', 'reset')]
 
@@ -387,13 +397,15 @@ def command_pairs_outcomes():
         assert cmd_done(g, 0, 3) == [(1, 0x11), 4, 1]                       # may have ended
         assert cmd_done(g, 0, 15) == [(4, 0x14), 4, 1]
         assert cmd_done(g, 0, 7) == ([(2, 0x12), 4, 1] if n == 5 else [0x12, 4, 1])
+        # stop then abort: the abort ends the stop (RESULT 1) unless it was done
+        assert cmd_done(g, 0, 6) == ([(2, 0x12), 3, 1] if n == 5 else [0x12, 3, 1])
     assert g.rings[4][-1][1]['status'] == 122                              # stop then start
     frame = g.rings[6][-1][1]                        # stop then abort: cut at once
     assert frame['status'] & 1 << 17 and frame['loose'] is not None
     fd = [e[3] for e in g.events if e[0] == expect.EV_FRAME_DONE and e[2] == 11]
     assert fd[1] == (0x8001, None)                   # abort then reset: status may be lost
     g = mdh_model.model('cmd_pairs_rx_pending', 'linecard')
-    assert [cmd_done(g, 0, c) for c in range(4)] == [[2, 1], [2, 2, 1], [2, 3, 1],
+    assert [cmd_done(g, 0, c) for c in range(4)] == [[2, 1], [2, 2, 1], [0x12, 3, 1],
                                                      [0x12, 4, 1]]
     assert [len(g.rings[c][-1]) for c in range(4)] == [6, 4, 4, 2]
 
@@ -405,8 +417,8 @@ def command_pairs_outcomes():
     assert cmd_done(g, 1, 3) == [(1, 0x11), 4, 1, 5] and cmd_done(g, 1, 0) == [1, 1]
     for name in ('cmd_pairs_tx_stop', 'cmd_pairs_tx_pending'):
         g = mdh_model.model(name, 'linecard')
-        # stop then abort: the abort waits for the stop, the frame goes out whole
-        assert items(g, 2) == [20, 160, 48, 48] and cmd_done(g, 1, 2) == [2, 3, 1, 5]
+        # stop then abort: the abort ends the stop (RESULT 1) and cuts its frame
+        assert items(g, 2) == [20, 'ABORT', 48, 48] and cmd_done(g, 1, 2) == [0x12, 3, 1, 5]
         assert items(g, 3) == [20, 'ABORT', 30, 30] and cmd_done(g, 1, 3) == [0x12, 4, 1, 5]
         assert cmd_done(g, 1, 0) == [2, 1, 5] and items(g, 0) == [20, 160, 48, 48]
 
@@ -597,7 +609,7 @@ def tx_line_down_expectation():
             tl = g.timelines[ld['chan']]
             assert [it['index'] for it in tl.out] == list(range(len(tl.ring)))
             assert all(it['kind'] == 'frame' for it in tl.out) and len(tl.dry) == 1
-            v = [x for x in g.prog if x.startswith('V ')]
+            v = [x for x in g.prog if x.startswith('V ') and x.split()[4] != '0001']
             assert v == ['V 6 1 %d 0002 1 200' % ld['chan']], v
             assert sum(1 for x in g.prog if x.startswith('C ')) == len(tl.ring)
             assert not any(ev[0] == expect.EV_UNDERRUN for ev in g.events)
