@@ -88,8 +88,22 @@ Conventions of the model where the plan leaves a choice:
   (minimal), so past that frame's first receive word and the last shadow copy,
   then the differing shadow entries and ``MAP_SWAP``.
 - Every transmit start is followed by a kick (a start pushes no service
-  request unless the channel is parked). Transmit channels with
-  ``start_frame`` start at that frame, the others in the setup.
+  request unless the channel is parked). A kick is never held (plan, D1), so
+  where the start may be held (behind the reset in the setup, behind another
+  command of its program group) a ``V`` line waits for the start's CMD_DONE
+  before the kick; a start held behind a stop gets its kick two line frames
+  after the stop's frame end, and the model sends its frames from there.
+  Transmit channels with ``start_frame`` start at that frame, the others in
+  the setup.
+- The setup writes ``CTRL.EQ_EN`` = 1 right after ``EQ_BASE`` and ``EQ_SIZE``
+  (plan, E1; with ``bringup`` after coalescing and ``IRQ_ENABLE``), and every
+  later ``CTRL`` write keeps it. The first event possible is the first
+  alignment, a pulse and then a whole good frame after the lanes leave reset
+  (at least 125 us); the model refuses a setup that reaches ``EQ_EN`` later
+  than 100 us (the reset sweep, 51 us in line-card, counted), so no event is
+  lost before it. A program line that clears ``EQ_EN`` drops the events the
+  model places before it sets it again: they leave ``expect/events.txt``, count
+  in ``EQ_LOST`` and come back as one OVERFLOW event with their number.
 - Rings hold one descriptor per expected frame; entries not given are zero
   words, and a dumped entry with status 0 is such an entry and is ignored.
   After a reset the program writes the ring again before the start.
@@ -110,23 +124,31 @@ Conventions of the model where the plan leaves a choice:
   RING_EMPTY in either direction each time a ring runs dry (also after the last
   frame) and for each kick that finds it still empty, and an LOA (INFO 1) with
   each CLK_LOSS (INFO 1).
-- Command sequences (plan of changes, part D): a command waits until the
-  earlier ones of its channel and direction have posted CMD_DONE, except a
-  receive abort and any reset, which start at once; a reset ends the pending
-  ones. The receive decoder applies the commands behind a pending stop just
-  after its frame end (in the timing variant one line frame later), a transmit
-  command behind a pending stop at the end of the frame in flight. CMD_DONE
-  carries ``INFO`` = OP | RESULT << 4: 1 for a command a later reset finds
-  pending (a stop waiting for its frame end, or a command behind it), either
-  value for a command the reset follows in the same program group, 0
-  otherwise. With ``cmd_order`` the check takes CMD_DONE in command order.
+- Command sequences (plan of changes, part D): per channel and direction the
+  executor runs one command and holds at most one. A stop runs until the frame
+  it waits for has ended (receive: and its status is written; with frames
+  waiting in the pool for descriptors, until the refill's kick); every other
+  command completes at once in the model but may still run when the next
+  command of the same program group arrives. A command written while a stop
+  runs is held and applied at the stop's end (the receive decoder just after
+  it, in the timing variant one line frame later); one more is refused at once
+  (RESULT 2) and changes nothing; an abort or a reset ends the stop and the
+  held command (RESULT 1) and runs at once (a transmit abort cuts the stop's
+  frame on the line; it counts as sent and is written back). A kick is never
+  held. CMD_DONE carries ``INFO`` = OP | RESULT << 4: 0 done, 1 ended, 2
+  refused; either of 0 and 1 where the ender (reset, or an abort behind a
+  stop) follows in the same program group and the earlier command may just
+  have completed (a stop that waits only for the next flag of the idle).
+  Where it cannot tell, because a command falls near the end of the frame a
+  stop waits for, or a third command follows two of the same group, the
+  model raises ``CaseError``. With ``cmd_order`` the check takes CMD_DONE of
+  start, stop, abort and reset in command order per channel and direction
+  (plan, D5), and kicks and refused commands, which are posted at once, as a
+  multiset.
 - Where the documents leave the outcome open, ``expect/events.txt`` lists the
   values allowed as ``a/b``, and ``-`` for an event that may be missing
   (``optional_events``): the FRAME_DONE of a frame an abort closes right before
   a reset (its status or write-back may be dropped).
-- A case may not have more than 7 commands waiting at once (each holds one of
-  the command table's 8 entries; a full table would hold every channel's
-  commands).
 - ``+err_addr`` answers ERR to every access to that word; ``+fp_fault<h>`` may
   repeat, and early or late moves the pulse only, not the data.
 - Transmit underruns (case key ``underruns``): ``+hold`` delays the answer to
@@ -215,8 +237,10 @@ receive frame         ``len``, ``payload``, ``flags`` before it, ``share_zero``,
 ``cmds``              [{chan, dir, op, at_frame, during (with ``at``, the
                       fraction of that frame, default 0.5), gap_after or
                       after_prev (frames after the channel's previous command
-                      in the list; 0: back to back), frames, kick}]; ``kick``
-                      false: no kick behind a transmit start
+                      in the list; 0: back to back), frames, kick,
+                      within_us}]; ``kick`` false: no kick behind a transmit
+                      start; ``within_us``: a ``V`` line right behind the
+                      command waits at most that long for its CMD_DONE
 ``cmds_all``          the same for every channel
 ``refills``           [{chan, at_frame or gap_after}]: withheld descriptors, kick
 ``bus_errors``        [{dir, chan, kind data/desc, frame}]
@@ -226,8 +250,11 @@ receive frame         ``len``, ``payload``, ``flags`` before it, ``share_zero``,
                       pulses or us}]: transmit line loss placed by the model
 ``rx_substitute``     [{hwy, frames [nominal, other], count}]: frames the engine
                       sees as 0xFF while not aligned
-``prog``              [{frame, hwy, lines}]: more program lines; ``?`` and
-                      ``prod`` take values from the event-queue model
+``prog``              [{frame, hwy, lines}]: more program lines, after the
+                      commands of their frame; ``?`` (also for ``EQ_BASE`` and
+                      ``EQ_SIZE``) and ``prod`` take values from the
+                      event-queue model, which also follows ``W CTRL``
+                      (``EQ_EN``)
 ``events``            ``strict`` or ``off``; ``events_extra``, ``events_ignore``
 ``eq_size``           event queue size (default: room for every event)
 ``swap_all``          initial swap of highways without channels too (default)
@@ -240,12 +267,13 @@ receive frame         ``len``, ``payload``, ``flags`` before it, ``share_zero``,
 ``optional_events``   events the documents leave open may be missing
 ====================  ============================================================
 
-Bring-up (``bringup``): poll ``STATUS.INIT_BUSY`` = 0; ``EQ_BASE``,
-``EQ_SIZE``, ``COAL_COUNT``, ``COAL_TIME``, ``IRQ_ENABLE``; rings and frames
-in memory; channel configuration; maps and ``MAP_SWAP``, poll ``MAP_BUSY`` =
-0; reset and start per direction; ``CTRL.ENABLE`` = 1 last
-(``enable_last``), or right after the event queue (``enable_first``). Without
-it the setup enables after ``MAP_SWAP`` and does not poll.
+Bring-up (``bringup``, plan E3): poll ``STATUS.INIT_BUSY`` = 0; ``EQ_BASE``,
+``EQ_SIZE``, ``COAL_COUNT``, ``COAL_TIME``, ``IRQ_ENABLE``, ``CTRL.EQ_EN`` = 1
+(read back); rings and frames in memory; channel configuration; maps and
+``MAP_SWAP``, poll ``MAP_BUSY`` = 0; reset and start per direction (transmit
+kicks after the start's CMD_DONE); ``CTRL.ENABLE`` = 1 last (``enable_last``),
+or with ``EQ_EN`` (``enable_first``). Without it the setup enables after
+``MAP_SWAP`` and does not poll.
 
 Bus-functional model  s (``dv/bfm``)
 --------------------  --------------
@@ -585,9 +613,24 @@ Test                        What it shows                                       
 ``cmd_pairs_tx_frame``,     (line-card) the pairs on one transmit channel back to back in   command sequences
 ``cmd_pairs_tx_stop``       a long frame (start, abort, reset first; stop first)
 ``cmd_pairs_tx_pending``    (line-card) a transmit stop early in a long frame, the second   command sequences
-                            command while it is still sent
-``bringup_enable_last``     the plan's bring-up order, ``CTRL.ENABLE`` = 1 last; traffic    bring-up
-                            in both directions exact
+                            command while it is still sent; an abort ends the stop
+                            (RESULT 1) and cuts its frame, in both directions
+``cmd_three``               a stop waiting in a long frame, a held command, a third: the    command sequences (D3)
+                            third refused (RESULT 2) without effect, or an abort or reset
+                            that ends the stop and the held one (RESULT 1); both
+                            directions
+``cmd_many_pending``        a receive and a transmit stop waiting on each of 12 (minimal    command sequences (D2)
+                            6) channels with a start held behind each; another channel's
+                            stop, start and reset in each direction done within 100 us
+``cmd_kick_stop``           a receive stop while a frame waits for a descriptor: the        command sequences (D1)
+                            refill's kick is not held, the stop completes within 300 us,
+                            a later start receives again
+``evq_enable``              ``EQ_BASE`` and ``EQ_SIZE`` writes answer ERR while             event queue enable (E1, E2)
+                            ``CTRL.EQ_EN`` = 1; with ``EQ_EN`` = 0 no event is written,
+                            ``EQ_LOST`` counts them, one OVERFLOW with the count after
+``bringup_enable_last``     the plan's bring-up order, ``CTRL.EQ_EN`` = 1 before the        bring-up
+                            channels, ``CTRL.ENABLE`` = 1 last; traffic in both directions
+                            exact
 ``bringup_enable_first``    ``CTRL.ENABLE`` = 1 before channels and maps; traffic exact     bring-up
 ``tx_underrun``             a host read in one superchannel frame held 400 us: that frame   transmit underrun
                             aborted, one UNDERRUN (its sent number), written back; every
