@@ -266,20 +266,35 @@ module tb_mdh_regs;
   end
 
   ////// Command checker //////
-  // Every command taken is followed per its plan: per {dir, chan} and per unit, items
-  // appear in command order; a step starts only after the previous step completed;
-  // CMD_DONE only after every completion; a reset ends the channel's stops and aborts.
+  // The executor as plan v2 (part D) states it, per {dir, chan}: one command runs and
+  // at most one is held. A new command starts if none runs; a reset ends the running
+  // and the held command (CMD_DONE RESULT 1 each) and starts; an abort while a stop
+  // runs ends that stop and the held command the same way; otherwise it is held, or,
+  // with one held already, refused at once (RESULT 2). A held command starts when the
+  // running one is done. A kick is never held: its DMA step and its CMD_DONE (RESULT 0)
+  // come at once, outside the order. Steps follow each command's plan, each after the
+  // previous completed; CMD_DONE of start, stop, abort and reset come in command order,
+  // RESULT 0 only once every step completed, RESULT 1 only with a later reset or abort
+  // that may end the command. When the executor processes a command is not observed,
+  // so a command is refusable if two earlier ones were open when it was taken.
   localparam int MaxCmd = 4096;
+  localparam int ResDone = 0;
+  localparam int ResEnded = 1;
+  localparam int ResRefused = 2;
   cmd_op_e c_op[MaxCmd];
   bit c_dir[MaxCmd];
   int c_chan[MaxCmd];
   plan_t c_plan[MaxCmd];
   bit [2:0] c_tok_iss[MaxCmd], c_dma_iss[MaxCmd], c_tok_cpl[MaxCmd], c_dma_cpl[MaxCmd];
-  bit c_cancel[MaxCmd], c_opt[MaxCmd], c_posted[MaxCmd];
+  bit c_posted[MaxCmd], c_endable[MaxCmd], c_refusable[MaxCmd];
+  int c_res[MaxCmd];
   longint c_take_t[MaxCmd], c_post_t[MaxCmd];
   int n_cmd = 0;
   int n_cmd_done = 0;
-  int chq[2048][$];
+  int n_res[3] = '{0, 0, 0};
+  int chq[2048][$];   // open start, stop, abort and reset commands, in command order
+  int kq[2048][$];    // open kicks
+  int endq[2048][$];  // ended (RESULT 1 posted): one item already offered may still go
   int tokf[2048][$];
   int dmaf[2048][$];
   int lo_arm_key = -1;
@@ -298,40 +313,59 @@ module tb_mdh_regs;
     return 1;
   endfunction
 
-  // Which command an issued item belongs to: id*4 + step, or -1.
+  function automatic bit any_issued(int id);
+    return c_tok_iss[id] != 0 || c_dma_iss[id] != 0;
+  endfunction
+
+  // id*4 + step if the item is command id's next step of that unit, else -1.
+  function automatic int next_step(int id, bit is_dma, int op);
+    int s0;
+    s0 = -1;
+    for (int s = 0; s < c_plan[id].n; s++) begin
+      if (s0 < 0 && (is_dma ? (c_plan[id].dma[s] != 0 && !c_dma_iss[id][s])
+                            : (c_plan[id].tok[s] && !c_tok_iss[id][s])))
+        s0 = s;
+    end
+    if (s0 < 0) return -1;
+    for (int s = 0; s < s0; s++) if (!step_done(id, s)) return -1;
+    if ((is_dma ? c_plan[id].dma[s0] : int'(c_op[id])) != op) return -1;
+    return id * 4 + s0;
+  endfunction
+
+  // Which command an issued item belongs to: the first open command whose next step it
+  // is. An open command may be passed over only if it is complete (it posts soon), a
+  // later command may end it, or it may be refused; a held command thus starts only
+  // after the running one is done.
   function automatic int attribute(bit is_dma, int key, int op, bit perm);
+    if (is_dma && op == int'(DmaKick)) begin
+      foreach (kq[key][k]) if (!c_dma_iss[kq[key][k]][0]) return kq[key][k] * 4;
+      return -1;
+    end
     foreach (chq[key][k]) begin
-      int id, s0;
-      bit pre;
+      int id, it;
       id = chq[key][k];
-      s0 = -1;
-      for (int s = 0; s < c_plan[id].n; s++) begin
-        if (s0 < 0 && (is_dma ? (c_plan[id].dma[s] != 0 && !c_dma_iss[id][s])
-                              : (c_plan[id].tok[s] && !c_tok_iss[id][s])))
-          s0 = s;
-      end
-      if (s0 < 0) continue;
-      pre = 1;
-      for (int s = 0; s < s0; s++) if (!step_done(id, s)) pre = 0;
-      if ((is_dma ? c_plan[id].dma[s0] : int'(c_op[id])) != op) pre = 0;
-      if (c_cancel[id]) begin
-        if (perm && pre) return id * 4 + s0;
-        continue;
-      end
-      return pre ? id * 4 + s0 : -1;
+      it = next_step(id, is_dma, op);
+      if (it >= 0) return it;
+      if (!(all_done(id) || c_endable[id] || (c_refusable[id] && !any_issued(id)))) return -1;
+    end
+    if (perm) foreach (endq[key][k]) begin
+      int it;
+      it = next_step(endq[key][k], is_dma, op);
+      if (it >= 0) return it;
     end
     return -1;
   endfunction
 
   function automatic void dump_key(int key);
-    for (int k = 0; k < chq[key].size(); k++) begin
+    foreach (chq[key][k]) begin
       int id;
       id = chq[key][k];
       $display(
-          "  id %0d op %0d take %0d cancel %0d opt %0d tok_iss %b tok_cpl %b dma_iss %b dma_cpl %b",
-          id, c_op[id], c_take_t[id], c_cancel[id], c_opt[id], c_tok_iss[id], c_tok_cpl[id],
-          c_dma_iss[id], c_dma_cpl[id]);
+          "  id %0d op %0d take %0d endable %0d refusable %0d tok_iss %b tok_cpl %b dma_iss %b dma_cpl %b",
+          id, c_op[id], c_take_t[id], c_endable[id], c_refusable[id], c_tok_iss[id],
+          c_tok_cpl[id], c_dma_iss[id], c_dma_cpl[id]);
     end
+    foreach (kq[key][k]) $display("  kick id %0d take %0d", kq[key][k], c_take_t[kq[key][k]]);
   endfunction
 
   int trace_key = -1;
@@ -369,7 +403,8 @@ module tb_mdh_regs;
 
   always @(posedge clk) begin
     if (rst_n) begin
-      // Leftovers: the item in an output register when a reset was taken may still go out.
+      // Leftovers: the item in an output register when a reset or abort was taken may
+      // still go out after its command has ended.
       if (lo_arm_key >= 0) begin
         if (lo_arm_key[10] ? tx_tok.valid && ckey(
                 tx_tok.data.dir, int'(tx_tok.data.chan)
@@ -407,54 +442,79 @@ module tb_mdh_regs;
         key = ckey(dma_cmd.data.dir, int'(dma_cmd.data.chan));
         it = attribute(1, key, int'(dma_cmd.data.op), lo_dma_perm[key]);
         lo_dma_perm[key] = 0;
-        if (it < 0)
+        if (it < 0) begin
           fail($sformatf(
                "unexpected DMA op %0d dir %0d chan %0d",
                dma_cmd.data.op,
                dma_cmd.data.dir,
                dma_cmd.data.chan
                ));
-        else begin
+          dump_key(key);
+        end else begin
           c_dma_iss[it/4][it%4] = 1;
           dmaf[key].push_back(it);
         end
       end
-      // CMD_DONE.
+      // CMD_DONE: INFO [2:0] OP, [5:4] RESULT (plan D5).
       if (ev_cmd.valid && ev_cmd.ready) begin
-        int key, found;
+        int key, id, op, res, found;
         event_t e;
         e = ev_cmd.data;
         key = ckey(e.dir, int'(e.chan));
-        found = -1;
-        if (e.ev_type != EvCmdDone || e.fenced || e.info[15:3] != 0) fail("malformed CMD_DONE");
-        // The oldest finished command of that op; one that a reset may have ended
-        // (optional) only when no other is finished.
-        for (int pass = 0; pass < 2; pass++) begin
-          for (int k = 0; k < chq[key].size(); k++) begin
-            int id;
-            id = chq[key][k];
-            if (found < 0 && !c_posted[id] && !c_cancel[id] && int'(c_op[id]) == int'(e.info[2:0])
-                && all_done(
-                    id
-                ) && (c_opt[id] == (pass == 1)))
-              found = k;
+        op = int'(e.info[2:0]);
+        res = int'(e.info[5:4]);
+        id = -1;
+        if (e.ev_type != EvCmdDone || e.fenced || e.info[15:6] != 0 || e.info[3] != 0
+            || res > ResRefused)
+          fail($sformatf("malformed CMD_DONE info 0x%04x", e.info));
+        else if (op == int'(CmdKick)) begin
+          if (kq[key].size() == 0) fail("CMD_DONE of a kick that was not taken");
+          else begin
+            id = kq[key].pop_front();
+            if (res != ResDone) fail($sformatf("kick CMD_DONE with RESULT %0d", res));
           end
-        end
-        if (found < 0)
+        end else if (res == ResRefused) begin
+          // Posted at once: any open command of that op that could have been refused.
+          found = -1;
+          foreach (chq[key][k]) begin
+            int j;
+            j = chq[key][k];
+            if (found < 0 && int'(c_op[j]) == op && c_refusable[j] && !any_issued(j)) found = k;
+          end
+          if (found < 0) begin
+            fail($sformatf("CMD_DONE op %0d dir %0d chan %0d RESULT 2 without a refusable command",
+                           op, e.dir, e.chan));
+            dump_key(key);
+          end else begin
+            id = chq[key][found];
+            chq[key].delete(found);
+          end
+        end else if (chq[key].size() == 0 || int'(c_op[chq[key][0]]) != op) begin
           fail($sformatf(
-               "CMD_DONE op %0d dir %0d chan %0d without a finished command",
-               e.info[2:0],
-               e.dir,
-               e.chan
-               ));
-        else begin
-          c_posted[chq[key][found]] = 1;
-          c_post_t[chq[key][found]] = cycle;
-          chq[key].delete(found);
+               "CMD_DONE op %0d dir %0d chan %0d RESULT %0d out of command order", op, e.dir,
+               e.chan, res));
+          dump_key(key);
+        end else begin
+          id = chq[key][0];
+          if (res == ResDone && !all_done(id))
+            fail($sformatf(
+                 "CMD_DONE op %0d dir %0d chan %0d RESULT 0 before its steps completed", op,
+                 e.dir, e.chan));
+          if (res == ResEnded && !c_endable[id])
+            fail($sformatf("CMD_DONE op %0d dir %0d chan %0d RESULT 1 without a reset or abort after it",
+                           op, e.dir, e.chan));
+          void'(chq[key].pop_front());
+          if (res == ResEnded) endq[key].push_back(id);
+        end
+        if (id >= 0) begin
+          c_posted[id] = 1;
+          c_res[id] = res;
+          c_post_t[id] = cycle;
+          n_res[res]++;
           n_cmd_done++;
         end
       end
-      // Completions.
+      // Completions (of ended commands too: the executor drops those).
       for (int u = 0; u < 3; u++) begin
         bit v;
         int key, op;
@@ -483,7 +543,7 @@ module tb_mdh_regs;
       end
       // Commands taken.
       if (cmd_in.valid && cmd_in.ready) begin
-        int id, key;
+        int id, key, nopen;
         id = n_cmd++;
         key = ckey(cmd_in.data.dir, int'(cmd_in.data.chan));
         c_op[id] = cmd_in.data.op;
@@ -491,18 +551,31 @@ module tb_mdh_regs;
         c_chan[id] = int'(cmd_in.data.chan);
         c_plan[id] = cmd_plan(cmd_in.data.op, cmd_in.data.dir);
         c_take_t[id] = cycle;
-        if (cmd_in.data.op == CmdReset) begin
-          foreach (chq[key][k]) begin
-            int j;
-            j = chq[key][k];
-            if ((c_op[j] == CmdStop || c_op[j] == CmdAbort) && !c_posted[j] && !c_cancel[j]) begin
-              if (all_done(j)) c_opt[j] = 1;
-              else c_cancel[j] = 1;
+        c_res[id] = -1;
+        if (cmd_in.data.op == CmdKick) kq[key].push_back(id);
+        else begin
+          nopen = chq[key].size();
+          if (cmd_in.data.op == CmdReset) begin
+            foreach (chq[key][k]) c_endable[chq[key][k]] = 1;
+            lo_arm_key = key;
+          end else if (cmd_in.data.op == CmdAbort) begin
+            // The running command: the first open one, or the next if that is complete.
+            for (int k = 0; k < nopen && k < 2; k++) begin
+              int j;
+              j = chq[key][k];
+              if (c_op[j] == CmdStop) begin
+                c_endable[j] = 1;
+                if (k + 1 < nopen) c_endable[chq[key][k+1]] = 1;
+                lo_arm_key = key;
+                break;
+              end
+              if (!all_done(j)) break;
             end
           end
-          lo_arm_key = key;
+          c_refusable[id] = cmd_in.data.op != CmdReset && nopen >= 2 && !(
+              cmd_in.data.op == CmdAbort && c_op[chq[key][0]] == CmdStop && !all_done(chq[key][0]));
+          chq[key].push_back(id);
         end
-        chq[key].push_back(id);
       end
     end
   end
@@ -528,6 +601,8 @@ module tb_mdh_regs;
   bit [15:0] last_ovf_n;
   int hole_addr[bit [31:0]];
   bit [31:0] last_push_addr;
+  bit eq_en_now = 0;
+  longint eq_en_t = 0;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -560,6 +635,8 @@ module tb_mdh_regs;
         r.ovf = (ev_wr.data[30:27] == 4'(EvOverflow));
         r.n = ev_wr.data[15:0];
         next_push_stale = 0;
+        if (!eq_en_now && cycle > eq_en_t)
+          fail($sformatf("event entry 0x%08x written while CTRL.EQ_EN = 0", ev_wr.data));
         sz = int'(evq_regs.eq_size);
         if (!r.stale) begin
           exp_addr = {evq_regs.eq_base, 2'b00} + 32'(4 * (k_live % (1 << sz)));
@@ -698,9 +775,31 @@ module tb_mdh_regs;
     end
   endtask
 
+  // CTRL.EQ_EN (plan E1); the checker fails any event write pushed after it reads 0.
+  task automatic set_eq_en(bit en);
+    wr(20'h0000C, {30'b0, en, enable});
+    eq_en_now = en;
+    eq_en_t   = cycle;
+  endtask
+
+  task automatic wait_eq_idle();
+    bit [31:0] d;
+    int t;
+    t = 0;
+    do begin
+      rd(20'h00010, d);
+      t++;
+    end while (d[2] && t < 2000);
+    if (d[2]) fail("STATUS.EQ_BUSY stays 1");
+  endtask
+
+  // Plan E2: the queue moves only with EQ_EN = 0 and no event write outstanding.
   task automatic eq_config(bit [31:0] base, int size);
+    set_eq_en(0);
+    wait_eq_idle();
     wr(20'h00030, base);
     wr(20'h00034, 32'(size));
+    set_eq_en(1);
   endtask
 
   ////// Test: accesses while the reset sweep runs //////
@@ -741,7 +840,7 @@ module tb_mdh_regs;
   endtask
 
   ////// Test: random pipelined accesses to every register and window //////
-  bit m_enable;
+  bit m_enable, m_eq_en;
   bit [29:0] m_base;
   bit [3:0] m_size;
   bit [15:0] m_cons, m_cc, m_ct;
@@ -768,8 +867,11 @@ module tb_mdh_regs;
         err  = we;
       end
       'h03: begin
-        if (we) m_enable = d[0];
-        rdat = 32'(m_enable);
+        if (we) begin
+          m_enable = d[0];
+          m_eq_en  = d[1];
+        end
+        rdat = {30'b0, m_eq_en, m_enable};
       end
       'h04: begin
         rdat = 0;
@@ -796,14 +898,17 @@ module tb_mdh_regs;
         mask = 0;
       end
       'h0C: begin
-        if (we) begin
+        // Plan E2: ERR while EQ_EN = 1 (no event write is outstanding in this test).
+        if (we && m_eq_en) err = 1;
+        else if (we) begin
           m_base = d[31:2];
           m_cons = 0;
         end
         rdat = {m_base, 2'b00};
       end
       'h0D: begin
-        if (we) begin
+        if (we && m_eq_en) err = 1;
+        else if (we) begin
           m_size = d[3:0];
           m_cons = 0;
         end
@@ -889,6 +994,7 @@ module tb_mdh_regs;
     m_size = 4'd4;
     m_cons = '0;
     m_enable = 0;
+    m_eq_en = eq_en_now;
     m_irq_en = 0;
     m_cc = 0;
     m_ct = 0;
@@ -990,6 +1096,8 @@ module tb_mdh_regs;
     end
     expect_rd(20'h00028, 32'(m_map_wr_err), '1, "MAP_WR_ERR");
     if (enable != m_enable) fail("CTRL.ENABLE output");
+    eq_en_now = m_eq_en;
+    eq_en_t   = cycle;
     $display("regs_random: %0d accesses, %0d window words, %0d stalled cycles", n, wref.size(),
              u_wb.stall_cycles);
   endtask
@@ -1033,49 +1141,37 @@ module tb_mdh_regs;
     end
   endtask
 
+  function automatic bit cmds_open();
+    for (int k = 0; k < 2048; k++) if (chq[k].size() != 0 || kq[k].size() != 0) return 1;
+    return 0;
+  endfunction
+
   task automatic wait_cmds_done(int limit);
     int t;
     t = 0;
     while (t < limit) begin
-      bit busy;
       @(posedge clk);
       t++;
-      busy = (u_wb.n_rsp + u_wb.n_aborted < u_wb.n_posted) || cmd_in.valid;
-      for (int i = 0; i < n_cmd; i++) if (!c_posted[i] && !c_cancel[i] && !c_opt[i]) busy = 1;
-      if (!busy) break;
+      if (!((u_wb.n_rsp + u_wb.n_aborted < u_wb.n_posted) || cmd_in.valid || cmds_open())) break;
     end
     if (t >= limit) begin
       fail("commands did not finish");
-      for (int i = 0; i < n_cmd; i++)
-      if (!c_posted[i] && !c_cancel[i] && !c_opt[i]) begin
-        $display("  open: id %0d op %0d dir %0d chan %0d taken @%0d", i, c_op[i], c_dir[i],
-                 c_chan[i], c_take_t[i]);
-        dump_key(ckey(c_dir[i], c_chan[i]));
+      for (int k = 0; k < 2048; k++)
+      if (chq[k].size() != 0 || kq[k].size() != 0) begin
+        $display("  open on dir %0d chan %0d:", k >> 10, k & 1023);
+        dump_key(k);
       end
-      $display(
-          "  DUT table valid %b zombie %b tok_todo %b tok_pend %b dma_todo %b dma_pend %b ev %b",
-          u_cmd.valid_q, u_cmd.zombie_q, u_cmd.tok_todo_q, u_cmd.tok_pend_q, u_cmd.dma_todo_q,
-          u_cmd.dma_pend_q, u_cmd.ev_todo_q);
-      for (int i = 0; i < 8; i++)
-      $display(
-          "  ent %0d op %0d dir %0d chan %0d step %0d wait %b",
-          i,
-          u_cmd.ent_cmd_q[i].op,
-          u_cmd.ent_cmd_q[i].dir,
-          u_cmd.ent_cmd_q[i].chan,
-          u_cmd.step_q[i],
-          u_cmd.wait_q[i]
-      );
     end
   endtask
 
   task automatic test_cmd_random(int n);
     bit exp_err[$];
-    int base, chans[3], first;
+    int base, chans[3], first, res0[3];
     chans = '{0, 1, C - 1};
     u_wb.wait_idle();
     base  = u_wb.rspq.size();
     first = n_cmd;
+    res0  = n_res;
     for (int i = 0; i < n; i++) begin
       int r;
       cmd_op_e op;
@@ -1098,50 +1194,88 @@ module tb_mdh_regs;
     end
     check_cmd_rsp(base, exp_err);
     wait_cmds_done(200000);
-    begin
-      int cancelled, optional;
-      cancelled = 0;
-      optional  = 0;
-      for (int i = first; i < n_cmd; i++) begin
-        if (c_cancel[i]) cancelled++;
-        if (c_opt[i]) optional++;
-      end
-      $display("cmd_random: %0d commands, %0d CMD_DONE, %0d ended by a reset", n_cmd - first,
-               n_cmd_done, cancelled + optional);
-    end
+    $display("cmd_random: %0d commands, %0d CMD_DONE: %0d done, %0d ended, %0d refused",
+             n_cmd - first, n_cmd_done, n_res[0] - res0[0], n_res[1] - res0[1],
+             n_res[2] - res0[2]);
     for (int k = 0; k < 2048; k++)
       if (tokf[k].size() != 0 || dmaf[k].size() != 0) fail("items without completion");
   endtask
 
-  // A receive stop that waits for a long time blocks no other command; a reset then
-  // ends it, and only the reset's CMD_DONE is posted.
-  task automatic test_cmd_nonblocking();
+  // Plan v2, D1-D3, on receive channel 0 with its DMA held: a stop that waits blocks
+  // no other channel; a kick of the same channel is not held; the next command is held
+  // and a third refused at once; a reset ends the stop and the held command (RESULT 1
+  // each). Then an abort ends a waiting transmit stop and its held command the same way.
+  task automatic wait_posted(int id, int limit, string what);
+    int t;
+    t = 0;
+    while (!c_posted[id] && t < limit) begin
+      @(posedge clk);
+      t++;
+    end
+    if (!c_posted[id]) fail($sformatf("%s: no CMD_DONE within %0d cycles", what, limit));
+  endtask
+
+  task automatic expect_res(int id, int res, string what);
+    if (!c_posted[id]) fail($sformatf("%s: no CMD_DONE", what));
+    else if (c_res[id] != res) fail($sformatf("%s: RESULT %0d, expected %0d", what, c_res[id], res));
+  endtask
+
+  typedef struct {
+    cmd_op_e op;
+    bit dir;
+    int chan;
+  } cmd_req_t;
+
+  // Back-to-back CMD writes, all answered ACK; first: the id the first one gets.
+  task automatic post_cmds(cmd_req_t reqs[$], output int first);
     bit exp_err[$];
-    int base, id_stop, id_kick, id_reset;
+    int base;
     u_wb.wait_idle();
-    base = u_wb.rspq.size();
+    base  = u_wb.rspq.size();
+    first = n_cmd;
+    foreach (reqs[i]) post_cmd(reqs[i].op, reqs[i].dir, reqs[i].chan, exp_err);
+    check_cmd_rsp(base, exp_err);
+  endtask
+
+  task automatic test_cmd_nonblocking();
+    int id_stop, id_kick, id_held, id_reset, id_tstop, id_abort;
+    wait_cmds_done(10000);
     u_dma.hold_key = ckey(0, 0);
     u_dma.hold_until = u_dma.now + 3000;
-    id_stop = n_cmd;
-    post_cmd(CmdStop, 0, 0, exp_err);
-    id_kick = n_cmd + 1;
-    post_cmd(CmdKick, 0, 1, exp_err);
-    post_cmd(CmdStart, 1, 1, exp_err);
-    check_cmd_rsp(base, exp_err);
+    post_cmds('{'{CmdStop, 0, 0}, '{CmdKick, 0, 1}, '{CmdStart, 1, 1}}, id_stop);
     repeat (300) @(posedge clk);
-    if (!c_posted[id_kick]) fail("a kick waited behind a stop of another channel");
+    if (!c_posted[id_stop+1]) fail("a kick waited behind a stop of another channel");
+    if (!c_posted[id_stop+2]) fail("a start waited behind a stop of another channel");
     if (c_posted[id_stop]) fail("stop done while the DMA still holds it");
-    id_reset = n_cmd;
-    exp_err.delete();
-    base = u_wb.rspq.size();
-    post_cmd(CmdReset, 0, 0, exp_err);
-    check_cmd_rsp(base, exp_err);
+    // Its own kick is not held; the next command is held, a third refused at once.
+    post_cmds('{'{CmdKick, 0, 0}, '{CmdStart, 0, 0}, '{CmdStop, 0, 0}}, id_kick);
+    id_held = id_kick + 1;
+    wait_posted(id_kick, 300, "kick behind a running stop of its channel");
+    wait_posted(id_kick + 2, 300, "third command while one is held");
+    expect_res(id_kick + 2, ResRefused, "third command while one is held");
+    if (c_posted[id_stop] || c_posted[id_held]) fail("stop or held start done while the DMA holds");
+    post_cmds('{'{CmdReset, 0, 0}}, id_reset);
     wait_cmds_done(10000);
-    if (c_posted[id_stop] || !c_cancel[id_stop]) fail("reset did not end the stop");
-    if (!c_posted[id_reset]) fail("no CMD_DONE for the reset");
+    expect_res(id_stop, ResEnded, "stop ended by a reset");
+    expect_res(id_held, ResEnded, "held start ended by a reset");
+    expect_res(id_reset, ResDone, "reset");
+    if (c_post_t[id_reset] < c_post_t[id_held] || c_post_t[id_held] < c_post_t[id_stop])
+      fail("CMD_DONE of stop, held start and reset out of order");
     u_dma.hold_key = -1;
-    $display("cmd_nonblocking: kick done %0d cycles after it was taken",
-             c_post_t[id_kick] - c_take_t[id_kick]);
+    $display("cmd_nonblocking: kick of another channel done after %0d cycles, refusal after %0d",
+             c_post_t[id_stop+1] - c_take_t[id_stop+1], c_post_t[id_kick+2] - c_take_t[id_kick+2]);
+    // Transmit: the stop waits on its first DMA step; an abort ends it and the held one.
+    u_dma.hold_key = ckey(1, 1);
+    u_dma.hold_until = u_dma.now + 2000;
+    post_cmds('{'{CmdStop, 1, 1}, '{CmdStart, 1, 1}}, id_tstop);
+    repeat (200) @(posedge clk);
+    post_cmds('{'{CmdAbort, 1, 1}}, id_abort);
+    wait_posted(id_tstop + 1, 300, "held start ended by an abort");
+    expect_res(id_tstop, ResEnded, "transmit stop ended by an abort");
+    expect_res(id_tstop + 1, ResEnded, "held start ended by an abort");
+    wait_cmds_done(10000);
+    expect_res(id_abort, ResDone, "abort");
+    u_dma.hold_key = -1;
   endtask
 
   ////// Tests: event queue //////
@@ -1240,42 +1374,83 @@ module tb_mdh_regs;
     $display("evq_err: hole at slot 2 keeps 0x%08x", stale);
   endtask
 
-  // Reconfiguration while writes are in flight, at random moments: answers of the old
-  // queue move no index of the new one.
-  task automatic test_evq_stale();
-    bit [31:0] d;
-    int acc0;
-    // All writes accepted, none answered yet.
-    eq_config(32'h0004_0000, 4);
+  // Plan E1: while EQ_EN = 0 the writer takes every event and writes none; each counts
+  // in EQ_LOST, and one OVERFLOW event carrying the count is written once it is 1 again.
+  task automatic test_evq_en();
+    bit [31:0] d, base;
+    int lost0;
+    base = 32'h000A_0000;
+    eq_config(base, 5);
     wait_evq_quiet();
-    u_fence.lat_min = 60;
-    u_fence.lat_max = 80;
+    rd(20'h00040, d);
+    lost0 = int'(d);
+    set_eq_en(0);
+    for (int i = 0; i < 6; i++) send_ev(1, mk_ev(1));
+    wait_evq_quiet();
+    expect_rd(20'h00038, 0, '1, "EQ_PROD while EQ_EN = 0");
+    expect_rd(20'h00040, 32'(lost0 + 6), '1, "EQ_LOST counts the events while EQ_EN = 0");
+    if (src_backlog() != 0) fail("a source waits while EQ_EN = 0");
+    set_eq_en(1);
+    wait_evq_quiet();
+    expect_rd(20'h00038, 1, '1, "EQ_PROD after EQ_EN = 1: the OVERFLOW report");
+    d = u_fence.mem[base];
+    if (d[30:27] != 4'(EvOverflow) || d[15:0] != 16'(lost0 + 6) || d[31] != 1)
+      fail($sformatf("entry 0 = 0x%08x, expected OVERFLOW with N = %0d", d, lost0 + 6));
+    expect_rd(20'h00040, 0, '1, "EQ_LOST after the OVERFLOW event");
+    send_ev(1, mk_ev(1));
+    wait_evq_quiet();
+    expect_rd(20'h00038, 2, '1, "EQ_PROD after an event with EQ_EN = 1");
+    d = u_fence.mem[base+4];
+    if (d[15:0] != 16'(ev_seq[1] - 1)) fail($sformatf("entry 1 = 0x%08x", d));
+    wr(20'h00044, 32'h2);
+    wr(20'h0003C, 2);
+    $display("evq_en: 6 events while EQ_EN = 0, OVERFLOW N = %0d", lost0 + 6);
+  endtask
+
+  // EQ_BASE and EQ_SIZE writes that must answer ERR and leave the queue at base, size 4.
+  task automatic eq_config_refused(bit [31:0] base, string when);
+    bit e;
+    u_wb.write(20'h00030, 32'h000C_0000, e);
+    if (!e) fail({"EQ_BASE write answered ACK ", when});
+    u_wb.write(20'h00034, 32'd6, e);
+    if (!e) fail({"EQ_SIZE write answered ACK ", when});
+    expect_rd(20'h00030, base, '1, {"EQ_BASE after a write refused ", when});
+    expect_rd(20'h00034, 32'd4, 32'hF, {"EQ_SIZE after a write refused ", when});
+  endtask
+
+  // Plan E2: EQ_BASE and EQ_SIZE writes answer ERR while EQ_EN = 1 or an event write is
+  // outstanding (STATUS.EQ_BUSY) and change nothing; with both 0 they move the queue.
+  task automatic test_evq_busy();
+    bit [31:0] base;
+    int acc0;
+    base = 32'h000B_0000;
+    eq_config(base, 4);
+    wait_evq_quiet();
+    expect_rd(20'h00010, 32'h0, 32'h4, "STATUS.EQ_BUSY with nothing outstanding");
+    eq_config_refused(base, "with EQ_EN = 1");
+    u_fence.lat_min = 400;
+    u_fence.lat_max = 400;
     acc0 = u_fence.n_acc;
-    for (int i = 0; i < 4; i++) send_ev(2, mk_ev(2));
-    while (u_fence.n_acc - acc0 < 4) @(posedge clk);
-    if (u_fence.n_done != acc0) fail("stale test: answers came too early");
-    eq_config(32'h0005_0000, 4);
-    expect_rd(20'h00038, 0, '1, "EQ_PROD right after reconfiguration");
+    send_ev(2, mk_ev(2));
+    while (u_fence.n_acc == acc0) @(posedge clk);
+    set_eq_en(0);
+    expect_rd(20'h00010, 32'h4, 32'h4, "STATUS.EQ_BUSY with an event write outstanding");
+    eq_config_refused(base, "with an event write outstanding");
+    if (u_fence.n_done != acc0) fail("busy test: the answer came too early");
     u_fence.lat_min = 1;
     u_fence.lat_max = 12;
     wait_evq_quiet();
-    expect_rd(20'h00038, 0, '1, "EQ_PROD after the old queue's answers");
-    for (int i = 0; i < 2; i++) send_ev(2, mk_ev(2));
+    expect_rd(20'h00010, 32'h0, 32'h4, "STATUS.EQ_BUSY after the answer");
+    expect_rd(20'h00038, 1, '1, "EQ_PROD counts the answered write");
+    wr(20'h00030, 32'h000C_0000);
+    expect_rd(20'h00038, 0, '1, "EQ_PROD after EQ_BASE moved the queue");
+    set_eq_en(1);
+    send_ev(2, mk_ev(2));
     wait_evq_quiet();
-    expect_rd(20'h00038, 2, '1, "EQ_PROD in the new queue");
-    if (last_push_addr != 32'h0005_0004) fail("new queue entry address");
-    // Answers arriving around the reconfiguration.
-    u_fence.lat_max = 40;
-    for (int it = 0; it < 12; it++) begin
-      for (int i = 0; i < 12; i++) send_ev(2, mk_ev(2));
-      repeat ($urandom_range(40)) @(posedge clk);
-      eq_config(32'h0005_0000 + 32'(it * 32'h100), 5);
-      wait_evq_quiet();
-      expect_rd(20'h00038, 32'(k_live), '1, "EQ_PROD after a reconfiguration in traffic");
-    end
-    u_fence.lat_max = 12;
-    wr(20'h0003C, 32'(k_live));
-    $display("evq_stale: reconfigured with writes in flight");
+    if (last_push_addr != 32'h000C_0000) fail("entry of the moved queue");
+    expect_rd(20'h00038, 1, '1, "EQ_PROD in the moved queue");
+    wr(20'h0003C, 1);
+    $display("evq_busy: EQ_BASE and EQ_SIZE refused while enabled and while busy");
   endtask
 
   task automatic test_coal();
@@ -1491,7 +1666,8 @@ module tb_mdh_regs;
     test_evq_full();
     test_evq_err();
     test_evq_trickle();
-    test_evq_stale();
+    test_evq_en();
+    test_evq_busy();
     test_coal();
     test_loa();
     test_evq_rr();
