@@ -247,7 +247,10 @@ receive frame         ``len``, ``payload``, ``flags`` before it, ``share_zero``,
 ``underruns``         [{chan, frame, word, us}]: the first read of that word of
                       that transmit frame's buffer answered ``us`` late
 ``line_downs``        [{chan, kind loa/clk_stop, at data/fcs/flag/stop, frame,
-                      pulses or us}]: transmit line loss placed by the model
+                      pulses or us, stop}]: transmit line loss placed by the model;
+                      ``stop`` (loa in the data): a stop while the line is down,
+                      the engine skipping the rest of the cut frame, then a start
+                      once the skip is surely over (one octet per request)
 ``rx_substitute``     [{hwy, frames [nominal, other], count}]: frames the engine
                       sees as 0xFF while not aligned
 ``prog``              [{frame, hwy, lines}]: more program lines, after the
@@ -644,6 +647,9 @@ Test                        What it shows                                       
                             nothing written back; after a start once the line is back
                             every frame exact
 ``tx_down_clk_stop``        the same with the bit clock stopped for 1.5 ms                  line down (R6)
+``tx_down_loa_skip_stop``   alignment lost in a long frame's data, then a stop while the    transmit stop in SKIP (D6)
+                            engine skips its rest: the stop completes, a start after the
+                            line returns sends the later frames exact
 ``map_swap``                100 map changes on random highways while traffic runs;          hitless swap
                             unchanged channels lose nothing
 ``fp_faults``               missing, early, late pulses: LOA after three bad frames,        frame-pulse check

@@ -130,6 +130,9 @@ def cut_frame(sc, tl, ld, up_at):
     if len(got) != 1 or got[0].kind != 'abort':
         raise CaseError('line-down channel %d: the cut frame %d shows no abort' % (c, k))
     f_up = up_at(f_down)
+    f_start = f_up
+    if ld.get('stop'):
+        f_start = stop_in_skip(sc, tl, ld, k, (tl.cap[f_down] - s_k) // 8, f_down, f_up)
     tl.sched = []
     tl.out = [{'kind': 'frame', 'payload': tl.ring[i], 'index': i, 'epoch': 0, 's': s, 'e': e,
                'wb': True} for i, s, e in sched[:k]]
@@ -139,13 +142,40 @@ def cut_frame(sc, tl, ld, up_at):
     # the frames after it start once the line is back and MIN_FLAGS flags are out
     tl.queue = list(range(k + 1, len(tl.ring)))
     tl.running = False
-    tl.start(tl.cap[f_up])
+    tl.start(tl.cap[f_start])
     sc.tx_cut.setdefault(c, []).append({'n': k, 'first': s_k, 'octets': got[0].octets.hex(),
                                         'at': ld['at']})
     if k + 1 < len(tl.ring):
-        sc.tx_not_before.setdefault(c, []).append([k + 1, tl.cap[f_up]])
+        sc.tx_not_before.setdefault(c, []).append([k + 1, tl.cap[f_start]])
     # the frame's sent number: the frames sent before it since the reset
     return f_down, [(EV_UNDERRUN, 1, c, k & 0xFF, frame_time(tl.cap, tl.cap[f_down]))]
+
+
+def stop_in_skip(sc, tl, ld, k, sent, f_down, f_up):
+    """Plan v2, D6: a stop written while the line is down, right after the loss
+    cut frame k in its data, finds the engine skipping the rest of that frame
+    (or, if the skip is already over, waiting at the next header): it finishes
+    the skip and stops at the next header, so no later frame is touched. The
+    skip takes at most one request per octet left, one line frame each on one
+    timeslot; then the stop's CMD_DONE comes within 200 us, and a start with
+    its kick sends frames k+1 on, exact. Returns the frame of that start."""
+    c = tl.o['chan']
+    h = sc.tx_hwy[c]
+    if ld['at'] != 'data' or ld['kind'] != 'loa':
+        raise CaseError('line-down stop in SKIP on channel %d: a loss of alignment in the data'
+                        % c)
+    if f_up < f_down + 2:
+        raise CaseError('line-down stop in SKIP on channel %d: the line is back too soon' % c)
+    rest = len(tl.ring[k]) + tl.tx['fcs'] // 8 - sent
+    f_restart = max(f_up, f_down + 1 + rest) + 2
+    if f_restart + 4 >= sc.nframes - 2:
+        raise CaseError('line-down stop in SKIP on channel %d: no room for the restart' % c)
+    steps = [{'hwy': h, 'frame': f_down + 1, 't': f_down + 1.1,
+              'actions': [('not_aligned', h), ('cmd', 'stop')]},
+             {'hwy': h, 'frame': f_restart, 't': f_restart + 0.1,
+              'actions': [('done_within', 'stop', 1, 200), ('cmd', 'start'), ('cmd', 'kick')]}]
+    sc.line_down_plans.append({'chan': c, 'steps': steps})
+    return f_restart
 
 
 def pulse_us(sc, h, f):

@@ -424,6 +424,23 @@ def command_pairs_outcomes():
 
 
 @test
+def cmd_done_order_check():
+    # cmd_order: start, stop, abort and reset in command order; a kick and a refused
+    # command are posted at once, so they may come anywhere (plan D1, D3, D5)
+    exp = [(6, 0, 1, x) for x in (0x04, 0x01, 0x02, 0x05, 0x22, (0x01, 0x11))]
+
+    def fails(got):
+        f = []
+        mdh_check.compare_events(exp, [(6, 0, 1, x) for x in got], set(), f, True)
+        return f
+    assert not fails([0x04, 0x22, 0x05, 0x01, 0x02, 0x11])
+    assert not fails([0x04, 0x01, 0x02, 0x01, 0x22, 0x05])
+    assert fails([0x04, 0x02, 0x01, 0x05, 0x22, 0x11])           # stop before start
+    assert fails([0x04, 0x01, 0x02, 0x05, 0x11])                 # the refusal missing
+    assert fails([0x04, 0x01, 0x02, 0x05, 0x05, 0x22, 0x11])     # a kick too many
+
+
+@test
 def pool_overrun_and_lost():
     rng = random.Random(3)
 
