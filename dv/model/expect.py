@@ -796,6 +796,7 @@ class TxTimeline:
         self.group_t = None
         self.group = []          # commands written back to back at group_t
         self.start_kick = None   # frame of the kick of a start held behind a stop
+        self.late_kicks = []     # starts whose kick follows their CMD_DONE, if the ring fits
 
     def nbits(self, payload):
         return tx_bits(payload, self.tx['fcs'])
@@ -848,6 +849,15 @@ class TxTimeline:
             return False
         raise CaseError('tx channel %d: command when the DMA may or may not have read '
                         'the last frame' % self.o['chan'])
+
+    def ring_fits_pool(self):
+        """Could the DMA read every queued frame into the pool at once (header word
+        and data words of each)? Then a start that pushes a service may let it find
+        the ring empty and park before a kick that follows the start's CMD_DONE;
+        that kick parks again and posts RING_EMPTY once more (the documents leave
+        open whether a start pushes a service: the event is optional)."""
+        words = sum((len(self.ring[i]) + 3) // 4 + 1 for i in self.queue)
+        return words <= self.region_bytes // 4
 
     def kick(self, t):
         """A kick unparks a channel parked for an empty ring; the head is
@@ -990,6 +1000,9 @@ class TxTimeline:
         # written behind another command of its group, a start may be held: its
         # kick waits for the start's CMD_DONE (a kick is never held)
         cmd['kick_wait'] = bool(prior)
+        if op == 'start' and prior and cmd.get('kick', True) and not self.running and \
+                self.ring_fits_pool():
+            self.late_kicks.append(t)
         done = self._apply(cmd, t)
         if done > t:
             self.stop_cmd = cmd
@@ -1031,6 +1044,8 @@ class TxTimeline:
         if cmd is None:
             return
         if cmd['op'] == 'start':
+            if cmd.get('kick', True) and self.ring_fits_pool():
+                self.late_kicks.append(end)
             kf = int(frame_time(self.cap, end)) + 2
             if kf + 1 >= len(self.cap):
                 raise CaseError('tx start on channel %d held past the end' % self.o['chan'])
@@ -1138,6 +1153,8 @@ def tx_expect(sc):
         tl = TxTimeline(sc, o)
         sf = o['tx']['start_frame']
         tl.setup_start = sf is None
+        if tl.setup_start and tl.ring_fits_pool():
+            tl.late_kicks.append(tl.cap[min(sc.lead, 4)])    # the setup kicks after V
         tl.start(tl.cap[sf if sf is not None else min(sc.lead, 4)])
         timelines[c] = tl
     events.extend(tx_underruns(sc, timelines))
@@ -1180,6 +1197,8 @@ def tx_expect(sc):
                                frame_time(tl.cap, it['e'])))
         for pos in tl.dry:
             events.append((EV_RING_EMPTY, 1, c, 0, frame_time(tl.cap, pos)))
+        for pos in tl.late_kicks:
+            events.append((EV_RING_EMPTY, 1, c, (0, None), frame_time(tl.cap, pos) + 0.02))
     linedown.check_others(sc, timelines)
     return timelines, events
 
