@@ -16,6 +16,7 @@ rtl/cdc/mdh_rst_sync.sv
 rtl/cdc/mdh_afifo.sv
 rtl/lib/mdh_rr_arb.sv
 rtl/lib/mdh_fifo.sv
+rtl/lib/mdh_fifo_w2.sv
 rtl/lib/mdh_sweep.sv
 rtl/rx/mdh_rx_issue.sv
 rtl/rx/mdh_rx_scan.sv
@@ -48,6 +49,7 @@ rtl/hwy/mdh_hwy_bank.sv
 rtl/map/mdh_tsmap.sv
 rtl/regs/mdh_regs_glob.sv
 rtl/regs/mdh_regs.sv
+rtl/regs/mdh_cmd_step.sv
 rtl/regs/mdh_cmd.sv
 rtl/regs/mdh_evq.sv
 rtl/top/mdh_top.sv
