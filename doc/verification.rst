@@ -92,7 +92,10 @@ Conventions of the model where the plan leaves a choice:
   where the start may be held (behind the reset in the setup, behind another
   command of its program group) a ``V`` line waits for the start's CMD_DONE
   before the kick; a start held behind a stop gets its kick two line frames
-  after the stop's frame end, and the model sends its frames from there.
+  after the stop's frame end, and the model sends its frames from there. Such
+  a kick may find a ring that the DMA has already read whole and parked on
+  (the documents leave open whether a start pushes a service), so where the
+  queued frames fit the pool one more RING_EMPTY is optional.
   Transmit channels with ``start_frame`` start at that frame, the others in
   the setup.
 - The setup writes ``CTRL.EQ_EN`` = 1 right after ``EQ_BASE`` and ``EQ_SIZE``
