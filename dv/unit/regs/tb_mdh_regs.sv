@@ -294,11 +294,9 @@ module tb_mdh_regs;
   int n_res[3] = '{0, 0, 0};
   int chq[2048][$];   // open start, stop, abort and reset commands, in command order
   int kq[2048][$];    // open kicks
-  int endq[2048][$];  // ended (RESULT 1 posted): one item already offered may still go
+  int endq[2048][$];  // ended (RESULT 1 posted): a step launched before the end may still go
   int tokf[2048][$];
   int dmaf[2048][$];
-  int lo_arm_key = -1;
-  bit lo_tok_perm[2048], lo_dma_perm[2048];
 
   function automatic int ckey(bit dir, int chan);
     return (int'(dir) << 10) | chan;
@@ -335,8 +333,10 @@ module tb_mdh_regs;
   // Which command an issued item belongs to: the first open command whose next step it
   // is. An open command may be passed over only if it is complete (it posts soon), a
   // later command may end it, or it may be refused; a held command thus starts only
-  // after the running one is done.
-  function automatic int attribute(bit is_dma, int key, int op, bit perm);
+  // after the running one is done. A step of an ended command may still go out (plan
+  // D4: the unit takes the newer step over it, its completion is dropped), but only
+  // the step it had reached.
+  function automatic int attribute(bit is_dma, int key, int op);
     if (is_dma && op == int'(DmaKick)) begin
       foreach (kq[key][k]) if (!c_dma_iss[kq[key][k]][0]) return kq[key][k] * 4;
       return -1;
@@ -346,9 +346,9 @@ module tb_mdh_regs;
       id = chq[key][k];
       it = next_step(id, is_dma, op);
       if (it >= 0) return it;
-      if (!(all_done(id) || c_endable[id] || (c_refusable[id] && !any_issued(id)))) return -1;
+      if (!(all_done(id) || c_endable[id] || (c_refusable[id] && !any_issued(id)))) break;
     end
-    if (perm) foreach (endq[key][k]) begin
+    foreach (endq[key][k]) begin
       int it;
       it = next_step(endq[key][k], is_dma, op);
       if (it >= 0) return it;
@@ -375,25 +375,25 @@ module tb_mdh_regs;
       if (rx_tok.valid && rx_tok.ready && ckey(
               rx_tok.data.dir, int'(rx_tok.data.chan)
           ) == trace_key)
-        $display("T@%0d rx_tok op %0d", cycle, rx_tok.data.op);
+        $display("T@%0d rx_tok op %0d tag %0d", cycle, rx_tok.data.op, rx_tok.data.tag);
       if (tx_tok.valid && tx_tok.ready && ckey(
               tx_tok.data.dir, int'(tx_tok.data.chan)
           ) == trace_key)
-        $display("T@%0d tx_tok op %0d", cycle, tx_tok.data.op);
+        $display("T@%0d tx_tok op %0d tag %0d", cycle, tx_tok.data.op, tx_tok.data.tag);
       if (dma_cmd.valid && dma_cmd.ready && ckey(
               dma_cmd.data.dir, int'(dma_cmd.data.chan)
           ) == trace_key)
-        $display("T@%0d dma op %0d", cycle, dma_cmd.data.op);
+        $display("T@%0d dma op %0d tag %0d", cycle, dma_cmd.data.op, dma_cmd.data.tag);
       if (rx_tok_done.valid && ckey(rx_tok_done.data.dir, int'(rx_tok_done.data.chan)) == trace_key)
-        $display("T@%0d rx_done op %0d", cycle, rx_tok_done.data.op);
+        $display("T@%0d rx_done op %0d tag %0d", cycle, rx_tok_done.data.op, rx_tok_done.data.tag);
       if (tx_tok_done.valid && ckey(tx_tok_done.data.dir, int'(tx_tok_done.data.chan)) == trace_key)
-        $display("T@%0d tx_done op %0d", cycle, tx_tok_done.data.op);
+        $display("T@%0d tx_done op %0d tag %0d", cycle, tx_tok_done.data.op, tx_tok_done.data.tag);
       if (dma_done.valid && ckey(dma_done.data.dir, int'(dma_done.data.chan)) == trace_key)
-        $display("T@%0d dma_done op %0d", cycle, dma_done.data.op);
+        $display("T@%0d dma_done op %0d tag %0d", cycle, dma_done.data.op, dma_done.data.tag);
       if (ev_cmd.valid && ev_cmd.ready && ckey(
               ev_cmd.data.dir, int'(ev_cmd.data.chan)
           ) == trace_key)
-        $display("T@%0d CMD_DONE op %0d", cycle, ev_cmd.data.info);
+        $display("T@%0d CMD_DONE info %02x", cycle, ev_cmd.data.info);
       if (cmd_in.valid && cmd_in.ready && ckey(
               cmd_in.data.dir, int'(cmd_in.data.chan)
           ) == trace_key)
@@ -403,19 +403,6 @@ module tb_mdh_regs;
 
   always @(posedge clk) begin
     if (rst_n) begin
-      // Leftovers: the item in an output register when a reset or abort was taken may
-      // still go out after its command has ended.
-      if (lo_arm_key >= 0) begin
-        if (lo_arm_key[10] ? tx_tok.valid && ckey(
-                tx_tok.data.dir, int'(tx_tok.data.chan)
-            ) == lo_arm_key : rx_tok.valid && ckey(
-                rx_tok.data.dir, int'(rx_tok.data.chan)
-            ) == lo_arm_key)
-          lo_tok_perm[lo_arm_key] = 1;
-        if (dma_cmd.valid && ckey(dma_cmd.data.dir, int'(dma_cmd.data.chan)) == lo_arm_key)
-          lo_dma_perm[lo_arm_key] = 1;
-        lo_arm_key = -1;
-      end
       // Issued items.
       for (int d = 0; d < 2; d++) begin
         bit   v;
@@ -426,8 +413,7 @@ module tb_mdh_regs;
           int key, it;
           key = ckey(t.dir, int'(t.chan));
           if (t.dir != d[0]) fail("token on the wrong engine");
-          it = attribute(0, key, int'(t.op), lo_tok_perm[key]);
-          lo_tok_perm[key] = 0;
+          it = attribute(0, key, int'(t.op));
           if (it < 0) begin
             fail($sformatf("unexpected token op %0d dir %0d chan %0d", t.op, t.dir, t.chan));
             dump_key(key);
@@ -440,8 +426,7 @@ module tb_mdh_regs;
       if (dma_cmd.valid && dma_cmd.ready) begin
         int key, it;
         key = ckey(dma_cmd.data.dir, int'(dma_cmd.data.chan));
-        it = attribute(1, key, int'(dma_cmd.data.op), lo_dma_perm[key]);
-        lo_dma_perm[key] = 0;
+        it = attribute(1, key, int'(dma_cmd.data.op));
         if (it < 0) begin
           fail($sformatf(
                "unexpected DMA op %0d dir %0d chan %0d",
@@ -496,10 +481,12 @@ module tb_mdh_regs;
           dump_key(key);
         end else begin
           id = chq[key][0];
-          if (res == ResDone && !all_done(id))
+          if (res == ResDone && !all_done(id)) begin
             fail($sformatf(
                  "CMD_DONE op %0d dir %0d chan %0d RESULT 0 before its steps completed", op,
                  e.dir, e.chan));
+            dump_key(key);
+          end
           if (res == ResEnded && !c_endable[id])
             fail($sformatf("CMD_DONE op %0d dir %0d chan %0d RESULT 1 without a reset or abort after it",
                            op, e.dir, e.chan));
@@ -554,26 +541,32 @@ module tb_mdh_regs;
         c_res[id] = -1;
         if (cmd_in.data.op == CmdKick) kq[key].push_back(id);
         else begin
+          // Open commands that will still run or be held when this one is processed:
+          // from the latest reset, or abort that ends a stop, on (it ends those before).
           nopen = chq[key].size();
+          foreach (chq[key][k]) begin
+            int j;
+            j = chq[key][k];
+            if (c_op[j] == CmdReset || (c_op[j] == CmdAbort && k > 0 && c_endable[chq[key][k-1]]))
+              nopen = chq[key].size() - k;
+          end
           if (cmd_in.data.op == CmdReset) begin
             foreach (chq[key][k]) c_endable[chq[key][k]] = 1;
-            lo_arm_key = key;
           end else if (cmd_in.data.op == CmdAbort) begin
             // The running command: the first open one, or the next if that is complete.
-            for (int k = 0; k < nopen && k < 2; k++) begin
+            for (int k = chq[key].size() - nopen; k < chq[key].size(); k++) begin
               int j;
               j = chq[key][k];
               if (c_op[j] == CmdStop) begin
                 c_endable[j] = 1;
-                if (k + 1 < nopen) c_endable[chq[key][k+1]] = 1;
-                lo_arm_key = key;
+                if (k + 1 < chq[key].size()) c_endable[chq[key][k+1]] = 1;
                 break;
               end
               if (!all_done(j)) break;
             end
           end
           c_refusable[id] = cmd_in.data.op != CmdReset && nopen >= 2 && !(
-              cmd_in.data.op == CmdAbort && c_op[chq[key][0]] == CmdStop && !all_done(chq[key][0]));
+              cmd_in.data.op == CmdAbort && c_op[chq[key][chq[key].size()-nopen]] == CmdStop);
           chq[key].push_back(id);
         end
       end
@@ -1244,8 +1237,8 @@ module tb_mdh_regs;
     u_dma.hold_until = u_dma.now + 3000;
     post_cmds('{'{CmdStop, 0, 0}, '{CmdKick, 0, 1}, '{CmdStart, 1, 1}}, id_stop);
     repeat (300) @(posedge clk);
-    if (!c_posted[id_stop+1]) fail("a kick waited behind a stop of another channel");
-    if (!c_posted[id_stop+2]) fail("a start waited behind a stop of another channel");
+    if (!c_posted[id_stop+1]) fail("no CMD_DONE for a kick of another channel within 300 cycles");
+    if (!c_posted[id_stop+2]) fail("no CMD_DONE for a start of another channel within 300 cycles");
     if (c_posted[id_stop]) fail("stop done while the DMA still holds it");
     // Its own kick is not held; the next command is held, a third refused at once.
     post_cmds('{'{CmdKick, 0, 0}, '{CmdStart, 0, 0}, '{CmdStop, 0, 0}}, id_kick);

@@ -135,7 +135,7 @@ package tb_regs_pkg;
         p.n = 3;
         p.dma[0] = int'(DmaStop);
         p.tok[1] = 1;
-        p.dma[2] = int'(DmaStop);
+        p.dma[2] = int'(DmaDrain);
       end
       CmdAbort:
       if (!dir) begin
