@@ -292,8 +292,8 @@ module tb_mdh_regs;
   int n_cmd = 0;
   int n_cmd_done = 0;
   int n_res[3] = '{0, 0, 0};
-  int chq[2048][$];   // open start, stop, abort and reset commands, in command order
-  int kq[2048][$];    // open kicks
+  int chq[2048][$];  // open start, stop, abort and reset commands, in command order
+  int kq[2048][$];  // open kicks
   int endq[2048][$];  // ended (RESULT 1 posted): a step launched before the end may still go
   int tokf[2048][$];
   int dmaf[2048][$];
@@ -362,8 +362,8 @@ module tb_mdh_regs;
       id = chq[key][k];
       $display(
           "  id %0d op %0d take %0d endable %0d refusable %0d tok_iss %b tok_cpl %b dma_iss %b dma_cpl %b",
-          id, c_op[id], c_take_t[id], c_endable[id], c_refusable[id], c_tok_iss[id],
-          c_tok_cpl[id], c_dma_iss[id], c_dma_cpl[id]);
+          id, c_op[id], c_take_t[id], c_endable[id], c_refusable[id], c_tok_iss[id], c_tok_cpl[id],
+          c_dma_iss[id], c_dma_cpl[id]);
     end
     foreach (kq[key][k]) $display("  kick id %0d take %0d", kq[key][k], c_take_t[kq[key][k]]);
   endfunction
@@ -426,7 +426,7 @@ module tb_mdh_regs;
       if (dma_cmd.valid && dma_cmd.ready) begin
         int key, it;
         key = ckey(dma_cmd.data.dir, int'(dma_cmd.data.chan));
-        it = attribute(1, key, int'(dma_cmd.data.op));
+        it  = attribute(1, key, int'(dma_cmd.data.op));
         if (it < 0) begin
           fail($sformatf(
                "unexpected DMA op %0d dir %0d chan %0d",
@@ -444,11 +444,11 @@ module tb_mdh_regs;
       if (ev_cmd.valid && ev_cmd.ready) begin
         int key, id, op, res, found;
         event_t e;
-        e = ev_cmd.data;
+        e   = ev_cmd.data;
         key = ckey(e.dir, int'(e.chan));
-        op = int'(e.info[2:0]);
+        op  = int'(e.info[2:0]);
         res = int'(e.info[5:4]);
-        id = -1;
+        id  = -1;
         if (e.ev_type != EvCmdDone || e.fenced || e.info[15:6] != 0 || e.info[3] != 0
             || res > ResRefused)
           fail($sformatf("malformed CMD_DONE info 0x%04x", e.info));
@@ -467,8 +467,12 @@ module tb_mdh_regs;
             if (found < 0 && int'(c_op[j]) == op && c_refusable[j] && !any_issued(j)) found = k;
           end
           if (found < 0) begin
-            fail($sformatf("CMD_DONE op %0d dir %0d chan %0d RESULT 2 without a refusable command",
-                           op, e.dir, e.chan));
+            fail($sformatf(
+                 "CMD_DONE op %0d dir %0d chan %0d RESULT 2 without a refusable command",
+                 op,
+                 e.dir,
+                 e.chan
+                 ));
             dump_key(key);
           end else begin
             id = chq[key][found];
@@ -476,20 +480,31 @@ module tb_mdh_regs;
           end
         end else if (chq[key].size() == 0 || int'(c_op[chq[key][0]]) != op) begin
           fail($sformatf(
-               "CMD_DONE op %0d dir %0d chan %0d RESULT %0d out of command order", op, e.dir,
-               e.chan, res));
+               "CMD_DONE op %0d dir %0d chan %0d RESULT %0d out of command order",
+               op,
+               e.dir,
+               e.chan,
+               res
+               ));
           dump_key(key);
         end else begin
           id = chq[key][0];
           if (res == ResDone && !all_done(id)) begin
             fail($sformatf(
-                 "CMD_DONE op %0d dir %0d chan %0d RESULT 0 before its steps completed", op,
-                 e.dir, e.chan));
+                 "CMD_DONE op %0d dir %0d chan %0d RESULT 0 before its steps completed",
+                 op,
+                 e.dir,
+                 e.chan
+                 ));
             dump_key(key);
           end
           if (res == ResEnded && !c_endable[id])
-            fail($sformatf("CMD_DONE op %0d dir %0d chan %0d RESULT 1 without a reset or abort after it",
-                           op, e.dir, e.chan));
+            fail($sformatf(
+                 "CMD_DONE op %0d dir %0d chan %0d RESULT 1 without a reset or abort after it",
+                 op,
+                 e.dir,
+                 e.chan
+                 ));
           void'(chq[key].pop_front());
           if (res == ResEnded) endq[key].push_back(id);
         end
@@ -835,7 +850,7 @@ module tb_mdh_regs;
   ////// Test: random pipelined accesses to every register and window //////
   bit m_enable, m_eq_en;
   bit [29:0] m_base;
-  bit [3:0] m_size;
+  bit [ 3:0] m_size;
   bit [15:0] m_cons, m_cc, m_ct;
   bit [3:0] m_irq_en;
   int m_map_wr_err, m_swap_rx[H], m_swap_tx[H];
@@ -1188,8 +1203,7 @@ module tb_mdh_regs;
     check_cmd_rsp(base, exp_err);
     wait_cmds_done(200000);
     $display("cmd_random: %0d commands, %0d CMD_DONE: %0d done, %0d ended, %0d refused",
-             n_cmd - first, n_cmd_done, n_res[0] - res0[0], n_res[1] - res0[1],
-             n_res[2] - res0[2]);
+             n_cmd - first, n_cmd_done, n_res[0] - res0[0], n_res[1] - res0[1], n_res[2] - res0[2]);
     for (int k = 0; k < 2048; k++)
       if (tokf[k].size() != 0 || dmaf[k].size() != 0) fail("items without completion");
   endtask
@@ -1210,7 +1224,8 @@ module tb_mdh_regs;
 
   task automatic expect_res(int id, int res, string what);
     if (!c_posted[id]) fail($sformatf("%s: no CMD_DONE", what));
-    else if (c_res[id] != res) fail($sformatf("%s: RESULT %0d, expected %0d", what, c_res[id], res));
+    else if (c_res[id] != res)
+      fail($sformatf("%s: RESULT %0d, expected %0d", what, c_res[id], res));
   endtask
 
   typedef struct {
@@ -1233,7 +1248,7 @@ module tb_mdh_regs;
   task automatic test_cmd_nonblocking();
     int id_stop, id_kick, id_held, id_reset, id_tstop, id_abort;
     wait_cmds_done(10000);
-    u_dma.hold_key = ckey(0, 0);
+    u_dma.hold_key   = ckey(0, 0);
     u_dma.hold_until = u_dma.now + 3000;
     post_cmds('{'{CmdStop, 0, 0}, '{CmdKick, 0, 1}, '{CmdStart, 1, 1}}, id_stop);
     repeat (300) @(posedge clk);
@@ -1258,7 +1273,7 @@ module tb_mdh_regs;
     $display("cmd_nonblocking: kick of another channel done after %0d cycles, refusal after %0d",
              c_post_t[id_stop+1] - c_take_t[id_stop+1], c_post_t[id_kick+2] - c_take_t[id_kick+2]);
     // Transmit: the stop waits on its first DMA step; an abort ends it and the held one.
-    u_dma.hold_key = ckey(1, 1);
+    u_dma.hold_key   = ckey(1, 1);
     u_dma.hold_until = u_dma.now + 2000;
     post_cmds('{'{CmdStop, 1, 1}, '{CmdStart, 1, 1}}, id_tstop);
     repeat (200) @(posedge clk);
