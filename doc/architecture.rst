@@ -933,8 +933,7 @@ completion never waits for room towards a unit. A new command:
 
 The executor alone launches steps (engine tokens, DMA commands) and posts
 CMD_DONE, in command order per channel and direction (a refusal is posted at
-once, before earlier commands of its channel still running; a reset that finds
-a reset running takes over its steps). Each step carries the
+once, before earlier commands of its channel still running). Each step carries the
 entry's tag and the unit's completion echoes it; a completion whose tag or op
 is not the running step's belongs to an ended command and is dropped. The DMA
 keeps one pending step (stop, drain, abort) with its tag per channel and

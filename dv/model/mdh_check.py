@@ -308,12 +308,19 @@ def unordered_costs(e, g, holes_ok):
     return mask if holes_ok else mask & 1
 
 
+def unordered_cmd(info):
+    """A kick's CMD_DONE, and a refused command's (RESULT 2), are posted at once:
+    outside the command order of their channel (plan D1, D3)."""
+    return info is not None and (info & 7 == 5 or (info >> 4) & 3 == 2)
+
+
 def compare_events(exp, got, ignore, fails, cmd_order=False, bounds=None, holes=None):
     """An expected INFO may be a tuple of the values allowed, None: the event may be
-    missing. cmd_order: CMD_DONE in command order per channel and direction (plan D2),
-    otherwise as a multiset. bounds {key: (lo, hi, end)}: the first end expected events of
-    key may end after any of the first lo..hi (those past hi cannot be; the rest are
-    exact); holes: entries not written, each one (not optional) event of any key."""
+    missing. cmd_order: CMD_DONE in command order per channel and direction (plan D5),
+    kicks and refused commands as a multiset; otherwise all as a multiset. bounds
+    {key: (lo, hi, end)}: the first end expected events of key may end after any of the
+    first lo..hi (those past hi cannot be; the rest are exact); holes: entries not
+    written, each one (not optional) event of any key."""
     def group(evs):
         g = {}
         for ev in evs:
@@ -338,6 +345,21 @@ def compare_events(exp, got, ignore, fails, cmd_order=False, bounds=None, holes=
             mask = unordered_costs(e, g, holes_ok)
             e = sorted(e, key=lambda x: allowed(x)[0])
             g = sorted(g)
+        elif key[0] == 6:
+            # in command order, but kicks and refusals are posted at once: a multiset
+            eo = [x for x in e if not all(unordered_cmd(v) for v in allowed(x))]
+            eu = [x for x in e if all(unordered_cmd(v) for v in allowed(x))]
+            go = [v for v in g if not unordered_cmd(v)]
+            gu = [v for v in g if unordered_cmd(v)]
+            m1 = ordered_costs(eo, go, len(eo), len(eo), len(eo), holes_ok)
+            m2 = unordered_costs(eu, gu, holes_ok)
+            mask = 0
+            for k in range(m1.bit_length()):
+                if m1 >> k & 1:
+                    mask |= m2 << k
+            if not mask:
+                e, g = (eo, go) if not m1 else (sorted(eu, key=lambda x: allowed(x)[0]),
+                                                sorted(gu))
         else:
             lo, hi, end = (bounds or {}).get(key, (len(e), len(e), len(e)))
             mask = ordered_costs(e, g, lo, hi, end, holes_ok)

@@ -101,9 +101,7 @@ module mdh_cmd_step
         post_n_o = (ent_i.held_op != CmdNone) ? 2'd2 : 2'd1;
         e.held_op = CmdNone;
         wr_o = 1'b1;
-        // A reset that finds a reset running takes over its steps: they do what its
-        // own would, and their tag stays valid.
-        start = !(op_i == CmdReset && ent_i.run_op == CmdReset);
+        start = 1'b1;
       end else if (ent_i.held_op == CmdNone) begin
         e.held_op = op_i;
         wr_o = 1'b1;

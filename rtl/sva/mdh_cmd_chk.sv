@@ -180,7 +180,7 @@ module mdh_cmd_chk
   logic [KeyW-1:0] key;
   cmd_op_e run, held;
   cmd_tag_t run_tag;
-  logic is_cmd, is_cpl, is_launch, kick, supersede, adopt, live;
+  logic is_cmd, is_cpl, is_launch, kick, supersede, live;
   // What the rules expect of this event.
   logic [1:0] exp_n;
   cmd_op_e exp_op0, exp_op1;
@@ -198,7 +198,6 @@ module mdh_cmd_chk
   assign kick = is_cmd && (s2_op == CmdKick);
   assign supersede = (run != CmdNone) && ((s2_op == CmdReset) ||
       ((s2_op == CmdAbort) && (run == CmdStop)));
-  assign adopt = (s2_op == CmdReset) && (run == CmdReset);
   // A completion belongs to the running command if it carries its tag.
   assign live = (run != CmdNone) && (s2_tag == run_tag);
 
@@ -221,7 +220,7 @@ module mdh_cmd_chk
         exp_op0 = run;
         exp_res0 = CmdDoneEnded;
         exp_held = CmdNone;
-        exp_start = !adopt;
+        exp_start = 1'b1;
         exp_run = s2_op;
       end else if (held == CmdNone) begin
         exp_held = s2_op;
