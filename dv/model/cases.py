@@ -198,6 +198,7 @@ def expand(name, config, raw=None):
     # bus-error randoms on their own stream, so errors do not move the traffic
     sc.err_rng = random.Random('%s/%s/%d/bus_errors' % (name, config, sc.seed))
     sc.ev_bounds = []
+    sc.ev_fence = []
     sc.rx_bounds = {}
     sc.rx_ring_need = {}
     sc.tx_bounds = {}

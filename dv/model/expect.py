@@ -637,20 +637,28 @@ def rx_error_plan(sc, c, b, frames, buf):
                    if fr.end + margin_bits(cap, frame_at(cap, fr.end)) <= t)
 
     plan = {'park': 0}
+    # 'queued': the fewest and most status writes queued before the ERR (fenced_holes)
     if b['kind'] == 'data':
         # word w is on the bus only after its octets are on the line
         w = err_word(sc, b, (stored[k] + 3) // 4)
         plan['lo'] = plan['fd_lo'] = min(k, certain(frames[k].first + 32 * w))
         plan['hi'], first_lost = k, k + 1
+        # frame k's data follow the completion that queued status k - 1
+        plan['queued'] = (k, k + 1)
     elif b['kind'] == 'desc':
         # descriptor k is fetched once k - 1 is current: after frame k - 2's status word
         plan['lo'] = plan['fd_lo'] = min(k, certain(frames[k - 2].end)) if k >= 2 else 0
         plan['hi'], first_lost = k, max(k, 1)
+        plan['queued'] = (max(0, k - 1), k)
     elif b['kind'] == 'status':
         # status writes go out in order: every earlier one was answered before this ERR
         plan['lo'] = plan['hi'] = k
         plan['fd_lo'] = min(k, certain(frames[k].end))
         first_lost = k + 2
+        # and those of frames closed before the ERR came back are cancelled
+        later = sum(1 for fr in frames[k + 1:]
+                    if fr.end <= frames[k].end + margin_bits(cap, frame_at(cap, fr.end)))
+        plan['queued'] = (k + 1, k + 1 + later)
         # the DMA may run through the rest of the ring before the ERR comes back
         last = frames[-1].end
         plan['park'] = int(last <= frames[k].end + margin_bits(cap, frame_at(cap, last))
@@ -660,6 +668,16 @@ def rx_error_plan(sc, c, b, frames, buf):
     plan['lost'] = [frame_time(cap, fr.end) for fr in frames[first_lost:]]
     plan['t'] = frame_time(cap, frames[k].end)
     return plan
+
+
+def fenced_holes(sc, d, c, link, queued, written, t):
+    """FRAME_DONEs fenced on status writes or write-backs that failed or were cancelled are
+    holes (architecture.rst, DMA engine, Answers): of the queued writes (fewest, most) those
+    not written. written: the fewest and most written; link: what shows the count written.
+    t: time of the first such FRAME_DONE, for the ideal device."""
+    if queued[1] > written[0]:
+        sc.ev_fence.append({'dir': d, 'chan': c, 'link': link, 'queued': list(queued),
+                            'written': list(written), 't': t})
 
 
 def add_bound(sc, key, lo, hi, link=None):
@@ -764,6 +782,8 @@ def rx_expect(sc, decoded, alt=None, cuts=None, unsure=None):
             if rx['frame_ev']:
                 add_bound(sc, (EV_FRAME_DONE, 0, c), plan['fd_lo'], plan['hi'],
                           'rx' if last else None)
+                fenced_holes(sc, 0, c, 'rx' if last else None, plan['queued'],
+                             (plan['lo'], plan['hi']), plan['t'])
         rings[c] = []
         for e in range(n_epochs):
             ents = []
@@ -1168,6 +1188,11 @@ def tx_error_plan(sc, tl, b):
     sc.tx_wb_bounds[c] = (wb_lo, wb_hi)
     if tl.tx['frame_ev']:
         add_bound(sc, (EV_FRAME_DONE, 1, c), wb_lo if fd_lo is None else fd_lo, wb_hi, 'wb')
+        if b['kind'] == 'status':
+            # the FRAME_DONE is posted fenced on its write-back; a write-back is its service's
+            # one transaction, so none of the channel is queued behind the failing one
+            fenced_holes(sc, 1, c, 'wb', (k + 1, k + 1), (wb_lo, wb_hi),
+                         frame_time(tl.cap, items[k]['e']))
     add_bound(sc, (EV_RING_EMPTY, 1, c), 0, len(tl.dry))
     add_bound(sc, (EV_UNDERRUN, 1, c), 0, 0, 'abort')
     return frame_time(tl.cap, items[k]['s'])

@@ -231,7 +231,8 @@ def is_subsequence(sub, seq):
 
 
 def holes_in(path):
-    """Entries the harness lists as not written (their write got ERR)."""
+    """Entries the harness lists as not written (their write got ERR, or a FRAME_DONE fenced
+    on a failed write)."""
     with open(path) as fh:
         return sum(1 for line in fh if line.startswith('# entry') and 'not written' in line)
 
@@ -308,12 +309,14 @@ def unordered_costs(e, g, holes_ok):
     return mask if holes_ok else mask & 1
 
 
-def compare_events(exp, got, ignore, fails, cmd_order=False, bounds=None, holes=None):
+def compare_events(exp, got, ignore, fails, cmd_order=False, bounds=None, holes=None,
+                   fenced=None):
     """An expected INFO may be a tuple of the values allowed, None: the event may be
     missing. cmd_order: CMD_DONE in command order per channel and direction (plan D2),
     otherwise as a multiset. bounds {key: (lo, hi, end)}: the first end expected events of
     key may end after any of the first lo..hi (those past hi cannot be; the rest are
-    exact); holes: entries not written, each one (not optional) event of any key."""
+    exact); holes: entries not written, each one (not optional) event of any key or, of
+    fenced (lo, hi), a FRAME_DONE fenced on a failed write (not among the expected)."""
     def group(evs):
         g = {}
         for ev in evs:
@@ -367,6 +370,12 @@ def compare_events(exp, got, ignore, fails, cmd_order=False, bounds=None, holes=
                          % (what, len(e) if must == len(e) else '%d..%d' % (must, len(e)),
                             len(g), ' '.join(info_text(x) for x in e[:12]),
                             ' '.join('%04x' % x for x in g[:12])))
+    if holes_ok and fenced:
+        wide = 0
+        for k in range(fenced[0], fenced[1] + 1):
+            wide |= need << k
+        need = wide
+        short.insert(0, 'FRAME_DONEs fenced on failed writes %d..%d' % tuple(fenced))
     if holes_ok and not need >> (holes or 0) & 1:
         fails.append('events: %d holes in the queue, the events missing need %d..%d (%s)'
                      % (holes or 0, (need & -need).bit_length() - 1, need.bit_length() - 1,
@@ -390,6 +399,49 @@ def event_bounds(info, exp, ring_n, tx_res, wb_n):
             lo = hi = end = int(abort)
         bounds[(t, d, c)] = (min(lo, hi), hi, end)
     return bounds, info.get('event_holes', 0)
+
+
+def fence_holes(info, ring_n, wb_n):
+    """The fewest and most FRAME_DONE slots left unwritten because their status write or
+    write-back failed or was cancelled, with the counts written that the rings and
+    write-backs show."""
+    lo = hi = 0
+    for f in info.get('ev_fence', []):
+        seen = {'rx': ring_n, 'wb': wb_n}.get(f['link'], {})
+        w_lo, w_hi = f['written']
+        if f['chan'] in seen:
+            w_lo = w_hi = min(max(seen[f['chan']], w_lo), w_hi)
+        lo += max(0, f['queued'][0] - w_hi)
+        hi += max(0, f['queued'][1] - w_lo)
+    return lo, hi
+
+
+def check_fence_figures(info, figs, fence, fails):
+    """Hole figures where FRAME_DONEs fenced on failed writes leave slots with no write:
+    eq_prod_gap counts those, an event ERR rule on such a slot never fires, every hole counts
+    in EQ_LOST and sets IRQ_STATUS.BUS_ERR."""
+    keys = ('bus_errors', 'ev_err_slots', 'eq_prod_gap', 'eq_lost', 'irq_bus_err')
+    missing = [k for k in keys if k not in figs]
+    if missing:
+        fails.append('figures %s missing' % ' '.join(missing))
+        return
+    rules, nb = info['event_holes'], info['bus_error_count']
+    gap, err = figs['eq_prod_gap'], figs['ev_err_slots']
+    if not fence[0] <= gap <= fence[1]:
+        fails.append('figure eq_prod_gap = %g, expected %d..%d FRAME_DONEs fenced on failed '
+                     'writes' % (gap, fence[0], fence[1]))
+    if not max(0, rules - gap) <= err <= rules:
+        fails.append('figure ev_err_slots = %g, expected %d event ERRs (less those on the %g '
+                     'slots not written)' % (err, rules, gap))
+    if figs['bus_errors'] != nb + err:
+        fails.append('figure bus_errors = %g, expected %d + ev_err_slots %g'
+                     % (figs['bus_errors'], nb, err))
+    if figs['eq_lost'] != err + gap:
+        fails.append('figure eq_lost = %g, expected ev_err_slots + eq_prod_gap = %g'
+                     % (figs['eq_lost'], err + gap))
+    if figs['eq_lost'] and figs['irq_bus_err'] != 1:
+        fails.append('figure irq_bus_err = %g with %g holes' % (figs['irq_bus_err'],
+                                                               figs['eq_lost']))
 
 
 def latency(info, out):
@@ -424,7 +476,7 @@ def latency(info, out):
     return worst / 1000.0, n
 
 
-def check_figures(info, out, fails):
+def check_figures(info, out, fails, fence=None):
     targets = info['targets']
     lines = read_lines(os.path.join(out, 'figures.txt'))
     figs = {}
@@ -444,6 +496,8 @@ def check_figures(info, out, fails):
             figs['lat_max_us'], figs['lat_frames'] = lat
             with open(os.path.join(out, 'latency.txt'), 'w') as fh:
                 fh.write('lat_max_us %.3f\nlat_frames %d\n' % lat)
+    if info.get('ev_fence'):
+        check_fence_figures(info, figs, fence, fails)
     if not targets:
         return
     if lines is None:
@@ -529,6 +583,7 @@ def check(case, rundir, write_decoded=True, parts=('rx', 'tx', 'events', 'figure
                                fails)
         if 'tx_wb' in info:
             wb_n = compare_tx_wb(info, out, fails, {c: m for c, (m, _) in tx_res.items()})
+    fence = fence_holes(info, ring_n, wb_n)
     if info['events'] != 'off' and 'events' in parts:
         e = parse_events(read_lines(os.path.join(exp, 'events.txt')))
         got = read_lines(os.path.join(out, 'events.txt'))
@@ -539,12 +594,20 @@ def check(case, rundir, write_decoded=True, parts=('rx', 'tx', 'events', 'figure
             if 'ev_bounds' in info:
                 bounds, holes = event_bounds(info, e, ring_n, tx_res, wb_n)
                 have = holes_in(os.path.join(out, 'events.txt'))
-                if have != holes:
+                if fence != (0, 0):
+                    # an event ERR rule on a fenced slot never fires
+                    if not max(holes, fence[0]) <= have <= holes + fence[1]:
+                        fails.append('events: %d entries not written, expected %d..%d (%d event '
+                                     'ERRs, %d..%d FRAME_DONEs fenced on failed writes)'
+                                     % (have, max(holes, fence[0]), holes + fence[1], holes,
+                                        fence[0], fence[1]))
+                    holes = have
+                elif have != holes:
                     fails.append('events: %d entries not written, expected %d' % (have, holes))
             compare_events(e, parse_events(got), set(tuple(x) for x in info['events_ignore']),
-                           fails, info.get('cmd_order', False), bounds, holes)
+                           fails, info.get('cmd_order', False), bounds, holes, fence)
     if 'figures' in parts:
-        check_figures(info, out, fails)
+        check_figures(info, out, fails, fence)
     if not fails:
         return True, ['PASS %s' % case]
     text = ['FAIL %s: %s' % (case, fails[0])]

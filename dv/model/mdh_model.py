@@ -118,6 +118,9 @@ def write(g, outdir):
         info['tx_wb_bounds'] = {str(c): list(v) for c, v in sc.tx_wb_bounds.items()}
         info['ev_bounds'] = sc.ev_bounds
         info['event_holes'] = len(sc.event_error_entries)
+        # FRAME_DONEs fenced on failed or cancelled writes: more holes (check_fence_figures)
+        info['ev_fence'] = sc.ev_fence
+        info['bus_error_count'] = len(sc.bus_errors)
     if sc.underruns or sc.line_downs or sc.bus_errors:
         # transmit write-backs (out/status_wr.txt 't' lines): every frame sent or
         # aborted by underrun returns its descriptor, in ring order, OWN = 0 and
@@ -152,6 +155,10 @@ def targets(g):
     if g.sc.underruns:
         t.setdefault('holds_fired', '==%d' % len(g.sc.underruns))
     holes = len(g.sc.event_error_entries)
+    if g.sc.ev_fence:
+        # the hole figures depend on the writes that failed or were cancelled: the checker
+        # relates them (mdh_check.check_fence_figures)
+        return t
     if g.sc.bus_errors or holes:
         # each injected ERR reaches the master once (an ERR it never saw is given again); the
         # event writes that got ERR are holes that EQ_PROD passes and EQ_LOST counts

@@ -761,6 +761,48 @@ def bus_error_bounds():
 
 
 @test
+def fenced_holes():
+    """A FRAME_DONE fenced on a status write or write-back that failed or was cancelled is a
+    hole: certain for the failing status write or write-back, possible where the documents
+    leave open whether it was queued; an event ERR rule on such a slot never fires."""
+    g = mdh_model.model('bus_err_status', 'minimal')
+    fence = {(f['dir'], f['chan']): (f['queued'], f['written'], f['link']) for f in g.sc.ev_fence}
+    assert fence == {(0, 0): ([3, 3], [2, 2], 'rx'), (0, 1): ([2, 2], [1, 1], None),
+                     (1, 2): ([2, 2], [1, 1], 'wb')}, fence
+    info = {'ev_fence': g.sc.ev_fence}
+    assert mdh_check.fence_holes(info, {0: 2}, {2: 1}) == (3, 3)
+    data = {'ev_fence': [{'dir': 0, 'chan': 0, 'link': 'rx', 'queued': [3, 4],
+                          'written': [1, 3]}]}
+    assert mdh_check.fence_holes(data, {0: 1}, {}) == (2, 3)
+    assert mdh_check.fence_holes(data, {0: 3}, {}) == (0, 1)
+    assert mdh_check.fence_holes(data, {}, {}) == (0, 3)
+    exp = [(1, 0, 0, 0), (1, 0, 0, 1), (5, 0, 0, 2)]
+    bounds = {(1, 0, 0): (2, 2, 2)}
+    for got, holes, fenced, ok in ((exp, 1, (1, 1), True), (exp, 0, (1, 1), False),
+                                   (exp[:1] + exp[2:], 2, (1, 1), True),
+                                   (exp[:1] + exp[2:], 1, (1, 1), False),
+                                   (exp, 0, (0, 1), True), (exp, 1, (0, 1), True),
+                                   (exp, 2, (0, 1), False)):
+        fails = []
+        mdh_check.compare_events(exp, got, set(), fails, bounds=bounds, holes=holes,
+                                 fenced=fenced)
+        assert (not fails) == ok, (got, holes, fenced, fails)
+    info = {'event_holes': 3, 'bus_error_count': 3}
+    good = {'eq_prod_gap': 2, 'ev_err_slots': 3, 'bus_errors': 6, 'eq_lost': 5,
+            'irq_bus_err': 1}
+    for change, ok in (({}, True), ({'eq_prod_gap': 3, 'ev_err_slots': 2, 'bus_errors': 5},
+                                    True),
+                       ({'eq_prod_gap': 1, 'eq_lost': 4}, False), ({'bus_errors': 7}, False),
+                       ({'ev_err_slots': 2, 'bus_errors': 5, 'eq_lost': 4}, True),
+                       ({'ev_err_slots': 0, 'bus_errors': 3, 'eq_lost': 2}, False),
+                       ({'ev_err_slots': 4, 'bus_errors': 7, 'eq_lost': 6}, False),
+                       ({'eq_lost': 4}, False), ({'irq_bus_err': 0}, False)):
+        fails = []
+        mdh_check.check_fence_figures(info, dict(good, **change), (2, 3), fails)
+        assert (not fails) == ok, (change, fails)
+
+
+@test
 def event_queue_model():
     evs = [(1, 0, 0, i, 10.0 + 2 * i) for i in range(20)]
     q = hostprog.EventQueueModel(16, evs)
@@ -783,14 +825,22 @@ def emulate(g, rundir, extra_frames=16):
             for e in epochs[-1]:
                 fh.write('%d %08x %s\n' % (e['index'], e['status'], e['data'].hex()))
     holes = set(sc.event_error_entries)
+    # FRAME_DONEs fenced on failed writes, as many as the rings written here leave certain:
+    # slots with no write (an event ERR rule on one never fires)
+    fenced = [(f['t'] - 0.001, None) for f in sc.ev_fence
+              for _ in range(max(0, f['queued'][0] - f['written'][1]))]
+    gap = err = 0
     with open(os.path.join(out, 'events.txt'), 'w') as fh:
         k = 0
-        for ev in sorted(g.events, key=lambda e: e[4]):       # posted in time order
-            info = expect.info_first(ev[3])
-            if info is None:
+        slots = [(ev[4], ev) for ev in g.events] + fenced
+        for _, ev in sorted(slots, key=lambda x: x[0]):       # posted in time order
+            info = None if ev is None else expect.info_first(ev[3])
+            if ev is not None and info is None:
                 continue
-            if k in holes:
+            if ev is None or k in holes:
                 fh.write('# entry %d not written\n' % k)
+                gap += ev is None
+                err += ev is not None
             else:
                 fh.write('%d %d %d %04x\n' % (ev[0], ev[1], ev[2], info))
             k += 1
@@ -801,8 +851,8 @@ def emulate(g, rundir, extra_frames=16):
         fh.write('busy_pct 20\noverrun 0\nunderrun %d\nlost 0\ntx_ufl 0\ntb_errors 0\n'
                  % sum(1 for ev in g.events if ev[0] == expect.EV_UNDERRUN))
         fh.write('holds_fired %d\n' % len(sc.underruns))
-        fh.write('bus_errors %d\nev_err_slots %d\neq_prod_gap 0\neq_lost %d\nirq_bus_err %d\n'
-                 % (len(sc.bus_errors) + len(holes), len(holes), len(holes), bool(holes)))
+        fh.write('bus_errors %d\nev_err_slots %d\neq_prod_gap %d\neq_lost %d\nirq_bus_err %d\n'
+                 % (len(sc.bus_errors) + err, err, gap, err + gap, bool(err + gap)))
     # frame pulses and status writes: every status 10 us after its closing flag
     bit = 125000.0 / (8 * sc.S)
     for h in range(sc.H):
@@ -1003,7 +1053,8 @@ def planted_errors(g, rundir, lines, streams):
         lines = keep.splitlines(True)
         with open(path, 'w') as fh:
             # with holes in the queue a missing event may pass for a hole; one too many may not
-            fh.write(''.join(lines[:1] + lines if sc.event_error_entries else lines[1:]))
+            fh.write(''.join(lines[:1] + lines if sc.event_error_entries or sc.ev_fence
+                             else lines[1:]))
         ok, _ = mdh_check.check(sc.name, rundir, write_decoded=False, parts=('events',))
         assert not ok, 'missing or extra event not caught'
         with open(path, 'w') as fh:
