@@ -774,14 +774,17 @@ module tb_mdh_top;
         $fclose(fd);
       end
     end
-    // The last 2^EQ_SIZE slots answered are still in memory.
+    // The last 2^EQ_SIZE slots are still in memory: those answered and, once EQ_PROD was read,
+    // the slots it passed with no write (a FRAME_DONE fenced on a failed write).
     fd = $fopen({case_dir, "/out/events.txt"}, "w");
     if (eq_known) begin
       longint unsigned size;
       longint unsigned first;
+      longint unsigned slots;
       size  = 64'd1 << eq_size;
-      first = (ev_slots > size) ? ev_slots - size : 0;
-      u_mem.dump_events(fd, eq_base, eq_size, first, ev_slots - first);
+      slots = ev_slots + (evq_read ? 64'((eq_prod_rd[15:0] - 16'(ev_slots)) & 16'hFFFF) : 64'd0);
+      first = (slots > size) ? slots - size : 0;
+      u_mem.dump_events(fd, eq_base, eq_size, first, slots - first);
     end else begin
       $fdisplay(fd, "# no event queue given");
     end
