@@ -18,7 +18,8 @@ VERILATOR = ["verilator", "--binary", "--timing", "--timescale", "1ns/1ps", "-Wn
 # Unit testbenches: (name, top module, file list, configuration, runs); a run is a seed, or
 # (seed, "more plusargs").
 DMA_LAT0 = "+ack_min=0 +ack_max=0"  # each beat answered in its accepting clock unless one is due
-DMA_MIX = "+ack_min=0 +ack_max=3"
+# mixed latencies answer few beats in their accepting clock: longer runs reach the 1,000 checked
+DMA_MIX = "+ack_min=0 +ack_max=3 +rx_frames=120 +tx_frames=72"
 DMA_DROP = "+err_mode=drop +more_errs=1"
 UNITS = [
     ("unit_rx_linecard", "tb_mdh_rx_engine", "dv/unit/rx/tb.f", "linecard", [1, 2, 3]),

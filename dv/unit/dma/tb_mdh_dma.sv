@@ -2,13 +2,14 @@
 // Run:   ./build/tb_mdh_dma/simv +seed=1   (minimal configuration; prints PASS or FAIL)
 // Unit test of mdh_bufmgr + mdh_dma: behavioural engines fill and drain the pools, a host model
 // keeps the rings, and mdh_wb_mem_bfm (STALL, latency +ack_min..+ack_max from 0, ERR by rule in
-// answer-all or +err_mode=drop mode) checks the master. +more_errs=1 adds errors on channels 4, 6, 7.
+// answer-all or +err_mode=drop mode) checks the master. +more_errs=1 adds errors on channels 4, 6,
+// 7; +rx_frames / +tx_frames set the frames per channel (40, 24).
 module tb_mdh_dma;
   import mdh_pkg::*;
   import mdh_cfg_pkg::*;
 
   localparam int NCh = NumChannels;
-  localparam int FramesPerCh = 40;
+  int frames_per_ch = 40;
   localparam logic [31:0] RingBase = 32'h0001_0000;  // ring of channel c at + 0x100*c
   localparam logic [31:0] BufBase = 32'h0010_0000;  // buffers, 2 KB apart
   localparam logic [31:0] EvBase = 32'h0008_0000;  // event entries
@@ -295,7 +296,7 @@ module tb_mdh_dma;
           int c;
           c = (rr + k) % NCh;
           if (eng_pause[c]) continue;
-          if (!eng_active[c] && frames_made[c] < FramesPerCh) begin
+          if (!eng_active[c] && frames_made[c] < frames_per_ch) begin
             frame_t f;
             int words, fill;
             f = make_frame(c);
@@ -500,7 +501,7 @@ module tb_mdh_dma;
 
   ////// Behavioural transmit engine: reads frames out of the pool //////
   localparam logic [31:0] TxRingBase = 32'h0002_0000;  // transmit ring of channel c at + 0x100*c
-  localparam int TxFramesPerCh = 24;
+  int tx_frames_per_ch = 24;
   byte tx_exp[NCh][$][$];  // frames given to the DMA, per channel, in ring order
   int tx_rp[NCh], tx_wp_seen[NCh], tx_sent[NCh], tx_left[NCh], tx_done[NCh], tx_wb[NCh];
   bit tx_in_frame[NCh];
@@ -618,7 +619,7 @@ module tb_mdh_dma;
     tx_wb[c]++;
     if (tx_wb[c] > tx_done[c]) fail($sformatf("tx ch%0d: write-back before the frame was sent", c));
     st_acked[$sformatf("t%0d.%0d", c, i)]++;
-    if (tx_given[c] < TxFramesPerCh) begin
+    if (tx_given[c] < tx_frames_per_ch) begin
       tx_arm(c, i);
       send_cmd1(DmaKick, 1'b1, c);
     end
@@ -921,6 +922,8 @@ module tb_mdh_dma;
     void'($value$plusargs("ack_min=%d", ack_min));
     void'($value$plusargs("ack_max=%d", ack_max));
     void'($value$plusargs("more_errs=%d", more_errs));
+    void'($value$plusargs("rx_frames=%d", frames_per_ch));
+    void'($value$plusargs("tx_frames=%d", tx_frames_per_ch));
     if ($test$plusargs("err_mode=drop")) err_drop = 1;
     void'($urandom(seed));
     u_mem.configure(stall_p, ack_min, ack_max, seed);
@@ -996,8 +999,8 @@ module tb_mdh_dma;
           repeat (1000) @(posedge clk);
           total = 0;
           for (int c = 0; c < NCh; c++)
-          if (frames_made[c] == FramesPerCh && exp_q[c].size() == 0 && !eng_active[c] &&
-              tx_wb[c] == TxFramesPerCh)
+          if (frames_made[c] == frames_per_ch && exp_q[c].size() == 0 && !eng_active[c] &&
+              tx_wb[c] == tx_frames_per_ch)
             total++;
         end while (total != NCh || reset_req.size() != 0 || cmd_q.size() != 0 ||
                    evw_q.size() != 0 || ev_done != ev_written);
@@ -1031,7 +1034,8 @@ module tb_mdh_dma;
       if (delivered[c] + lost[c] != frames_made[c]) fail($sformatf("ch%0d frame count", c));
       $display("ch%0d tx: given %0d sent %0d written back %0d", c, tx_given[c], tx_done[c],
                tx_wb[c]);
-      if (tx_given[c] != TxFramesPerCh || tx_done[c] != TxFramesPerCh || tx_wb[c] != TxFramesPerCh)
+      if (tx_given[c] != tx_frames_per_ch || tx_done[c] != tx_frames_per_ch ||
+          tx_wb[c] != tx_frames_per_ch)
         fail($sformatf("ch%0d transmit frame count", c));
       if (!(c == 3 || c == 5 || more_errs && (c == 4 || c == 6 || c == 7)) &&
           (lost[c] != 0 || ev_buserr[c] != 0))
