@@ -442,6 +442,7 @@ module tb_mdh_dma;
     if (c >= 0 && st) on_status(c, i, r.dat);
     if (r.adr >= TxRingBase && r.adr < TxRingBase + 32'(256 * NCh) && r.adr[2])
       on_tx_wb(int'((r.adr - TxRingBase) / 256), int'(((r.adr - TxRingBase) % 256) / 8), r);
+    fd_fence_result(r, 1'b0);
   endtask
 
   task automatic on_error(wb_req_t r);
@@ -450,6 +451,8 @@ module tb_mdh_dma;
     if (is_err(r.adr)) chan_err[3] = 1;
     c = ring_of(r.adr, i, st);
     if (c >= 0) chan_err[c] = 1;
+    if (r.we && r.adr >= EvBase && r.adr < EvBase + 32'h1_0000) ev_answered[r.adr] = 1;
+    fd_fence_result(r, 1'b1);
   endtask
 
   task automatic on_status(int c, int i, logic [31:0] s);
@@ -676,8 +679,91 @@ module tb_mdh_dma;
 
   ////// Events and event writes //////
   int ev_n = 0, ev_frame = 0, ev_empty = 0, ev_buserr[NCh], ev_written = 0, ev_done = 0;
-  int ev_err_exp = 0, ev_err_got = 0;
+  int ev_err_exp = 0, ev_err_got = 0, ev_holes = 0, ev_cancelled = 0;
   bit ev_exp_err[$];
+  int ev_fd_q[$];  // per event write in order: its FRAME_DONE number, or -1
+  logic [31:0] ev_adr_q[$];
+  bit ev_answered[logic [31:0]];  // event addresses answered on the bus
+  logic [31:0] hole_adr[$];
+  bit done_d, done_err_d;
+
+  // A FRAME_DONE fenced on a status write or write-back that got ERR or was cancelled is not
+  // written: the master reports its event write done with error (architecture.rst, DMA engine,
+  // Answers). Each FRAME_DONE is paired with the outcome of its descriptor's write in the same
+  // ring (rx_epoch); one that has none when its write is done had its write cancelled.
+  int rx_epoch[NCh];
+  int fd_wait[string][$];  // FRAME_DONEs without an outcome yet, per descriptor
+  int fd_res[int];  // FRAME_DONE -> 0 written, 1 ERR, -1 not known
+  int fd_ep[int];
+  string fd_desc[int];
+  int st_early[string][$];  // outcomes before their FRAME_DONE came: ERR | epoch << 1
+
+  function automatic string desc_key(bit dir, int c, int i);
+    return dir ? $sformatf("t%0d.%0d", c, i) : $sformatf("%0d.%0d", c, i);
+  endfunction
+
+  task automatic fd_post(int n, bit dir, int c, int i);
+    string k;
+    int ep;
+    k = desc_key(dir, c, i);
+    ep = dir ? 0 : rx_epoch[c];
+    fd_ep[n] = ep;
+    fd_desc[n] = k;
+    fd_res[n] = -1;
+    if (st_early.exists(k)) begin
+      while (st_early[k].size() != 0 && (st_early[k][0] >> 1) < ep) void'(st_early[k].pop_front());
+      if (st_early[k].size() != 0 && (st_early[k][0] >> 1) == ep) begin
+        fd_res[n] = st_early[k].pop_front() & 1;
+        return;
+      end
+    end
+    fd_wait[k].push_back(n);
+  endtask
+
+  // A status write or write-back answered: the outcome of the oldest FRAME_DONE of its ring
+  // waiting on that descriptor.
+  task automatic fd_fence_result(wb_req_t r, bit err);
+    int c, i, ep;
+    bit st, dir;
+    string k;
+    if (!r.we) return;
+    c   = ring_of(r.adr, i, st);
+    dir = 0;
+    if (c < 0 && r.adr >= TxRingBase && r.adr < TxRingBase + 32'(256 * NCh)) begin
+      c   = int'((r.adr - TxRingBase) / 256);
+      i   = int'(((r.adr - TxRingBase) % 256) / 8);
+      st  = r.adr[2];
+      dir = 1;
+    end
+    if (c < 0 || !st || !frame_ev[c]) return;
+    k  = desc_key(dir, c, i);
+    ep = dir ? 0 : rx_epoch[c];
+    if (fd_wait.exists(k)) begin
+      foreach (fd_wait[k][j]) begin
+        if (fd_ep[fd_wait[k][j]] == ep) begin
+          fd_res[fd_wait[k][j]] = int'(err);
+          fd_wait[k].delete(j);
+          return;
+        end
+      end
+    end
+    st_early[k].push_back(int'(err) | (ep << 1));
+  endtask
+
+  // The event write of FRAME_DONE n is done: is it a hole?
+  function automatic bit fd_hole(int n);
+    string k;
+    if (fd_res[n] >= 0) return fd_res[n] == 1;
+    k = fd_desc[n];
+    foreach (fd_wait[k][j]) begin
+      if (fd_wait[k][j] == n) begin
+        fd_wait[k].delete(j);
+        break;
+      end
+    end
+    ev_cancelled++;
+    return 1'b1;  // its write never answered: cancelled
+  endfunction
   typedef struct {
     logic [31:0]     addr;
     logic [31:0]     data;
@@ -723,6 +809,13 @@ module tb_mdh_dma;
         w.data = {1'b1, e.ev_type, e.dir, e.chan, e.info};
         w.dep_valid = e.fenced;
         w.dep_tag = e.fence_tag;
+        ev_adr_q.push_back(w.addr);
+        if (e.ev_type == EvFrameDone) begin
+          ev_fd_q.push_back(ev_written);
+          fd_post(ev_written, e.dir, int'(e.chan), int'(e.info[11:0]));
+        end else begin
+          ev_fd_q.push_back(-1);
+        end
         // One event write fails, to check done_err.
         if (ev_written == 10) begin
           u_mem.add_err_rule(w.addr, w.addr + 4, 1'b1, 1'b1, 1, 0.0);
@@ -742,6 +835,7 @@ module tb_mdh_dma;
   always @(posedge clk) begin
     if (!rst_n) begin
       ev_wr.valid <= 1'b0;
+      done_d = 1'b0;
     end else begin
       if (ev_wr.valid && ev_wr.ready) void'(evw_q.pop_front());
       if (!ev_wr.valid || ev_wr.ready) begin
@@ -753,13 +847,33 @@ module tb_mdh_dma;
           ev_wr.dep_tag <= evw_q[0].dep_tag;
         end
       end
-      if (ev_wr.done_valid) begin
+      // Taken a clock late, so the answer of the write it is fenced on is in.
+      if (done_d) begin
         bit x;
+        int n;
+        logic [31:0] a;
         x = ev_exp_err.pop_front();
+        n = ev_fd_q.pop_front();
+        a = ev_adr_q.pop_front();
+        if (n >= 0 && fd_hole(n)) begin
+          if (!x) ev_err_exp++;
+          x = 1'b1;
+          ev_holes++;
+          hole_adr.push_back(a);
+        end
         ev_done++;
-        if (ev_wr.done_err) ev_err_got++;
-        if (ev_wr.done_err != x) fail("event write result out of order or wrong");
+        if (done_err_d) ev_err_got++;
+        if (done_err_d != x)
+          fail($sformatf(
+               "event write result out of order or wrong: event %0d at %h done %0s, expected %0s",
+               ev_done - 1,
+               a,
+               done_err_d ? "with error" : "written",
+               x ? "with error" : "written"
+               ));
       end
+      done_d = ev_wr.done_valid;
+      done_err_d = ev_wr.done_err;
     end
   end
 
@@ -767,6 +881,7 @@ module tb_mdh_dma;
   task automatic on_event_write(wb_req_t r);
     int c, i;
     string k;
+    ev_answered[r.adr] = 1;
     if (r.dat[30:27] != 4'(EvFrameDone)) return;
     c = int'(r.dat[25:16]);
     i = int'(r.dat[11:0]);
@@ -836,6 +951,7 @@ module tb_mdh_dma;
     repeat (2) @(posedge clk);
     send_cmd(DmaClear, c);
     wait_done(DmaClear, c);
+    rx_epoch[c]++;  // status writes from here on belong to the new ring
     // Remove re-arms of the old ring, then a fresh ring.
     for (int k = rearm_q.size() - 1; k >= 0; k--) begin
       if (rearm_q[k] / 8 == c) begin
@@ -1055,10 +1171,15 @@ module tb_mdh_dma;
     if (ev_done != ev_written)
       fail($sformatf("event writes %0d, results %0d", ev_written, ev_done));
     if (ev_err_got != ev_err_exp) fail("event write ERR not reported");
+    foreach (hole_adr[i])
+    if (ev_answered.exists(hole_adr[i]))
+      fail($sformatf("FRAME_DONE hole at %h written", hole_adr[i]));
     if (cmd_sent != cmd_done_n)
       fail($sformatf("commands %0d, completions %0d", cmd_sent, cmd_done_n));
     $display("cycles %0d busy %0d beats %0d status %0d events %0d (frame %0d empty %0d) resets %0d",
              cycle, busy_cycles, u_mem.accepted, stat_writes, ev_n, ev_frame, ev_empty, resets);
+    $display("event writes %0d: %0d with error, %0d of them FRAME_DONE holes (%0d cancelled)",
+             ev_written, ev_err_got, ev_holes, ev_cancelled);
     if (errors == 0) $display("PASS");
     else $display("FAIL: %0d errors", errors);
     if (errors != 0) $fatal(1, "%0d errors", errors);
