@@ -852,8 +852,11 @@ The beat issuer (candidate choice, context, STB/ADR/WE/SEL/DAT, receive
 prefetch) is ``mdh_wbm_issue``; each table slot keeps what it needs to issue
 its transaction again (first address, beats, select, write word, pool
 address). An event fenced on a write that failed or was cancelled is not
-written: its slot is a hole, as an event write that got ERR (so no FRAME_DONE
-is written for a status write that failed).
+written: its slot is a hole, as an event write that got ERR. A receive
+FRAME_DONE is queued fenced on its status write before that write's result is
+known, so a status write that fails leaves such a hole; a transmit FRAME_DONE
+is posted only after its write-back has been acknowledged, so a write-back that
+fails posts BUS_ERR (kind 2) and no FRAME_DONE.
 
 Bus errors. ERR ends its beat. The master offers no more beats of that
 transaction and keeps CYC high while it collects the other outstanding
