@@ -88,7 +88,7 @@ Conventions of the model where the plan leaves a choice:
   (minimal), so past that frame's first receive word and the last shadow copy,
   then the differing shadow entries and ``MAP_SWAP``.
 - Every transmit start is followed by a kick (a start pushes no service
-  request unless the channel is parked). A kick is never held (plan, D1), so
+  request unless the channel is parked). A kick is never held (architecture.rst, Commands), so
   where the start may be held (behind the reset in the setup, behind another
   command of its program group) a ``V`` line waits for the start's CMD_DONE
   before the kick; a start held behind a stop gets its kick two line frames
@@ -99,7 +99,7 @@ Conventions of the model where the plan leaves a choice:
   Transmit channels with ``start_frame`` start at that frame, the others in
   the setup.
 - The setup writes ``CTRL.EQ_EN`` = 1 right after ``EQ_BASE`` and ``EQ_SIZE``
-  (plan, E1; with ``bringup`` after coalescing and ``IRQ_ENABLE``), and every
+  (registers.rst, CTRL.EQ_EN; with ``bringup`` after coalescing and ``IRQ_ENABLE``), and every
   later ``CTRL`` write keeps it. The first event possible is the first
   alignment, a pulse and then a whole good frame after the lanes leave reset
   (at least 125 us); the model refuses a setup that reaches ``EQ_EN`` later
@@ -127,7 +127,7 @@ Conventions of the model where the plan leaves a choice:
   RING_EMPTY in either direction each time a ring runs dry (also after the last
   frame) and for each kick that finds it still empty, and an LOA (INFO 1) with
   each CLK_LOSS (INFO 1).
-- Command sequences (plan of changes, part D): per channel and direction the
+- Command sequences (architecture.rst, Commands): per channel and direction the
   executor runs one command and holds at most one. A stop runs until the frame
   it waits for has ended (receive: and its status is written; with frames
   waiting in the pool for descriptors, until the refill's kick); every other
@@ -146,7 +146,7 @@ Conventions of the model where the plan leaves a choice:
   stop waits for, or a third command follows two of the same group, the
   model raises ``CaseError``. With ``cmd_order`` the check takes CMD_DONE of
   start, stop, abort and reset in command order per channel and direction
-  (plan, D5), and kicks and refused commands, which are posted at once, as a
+  (architecture.rst, Commands), and kicks and refused commands, which are posted at once, as a
   multiset.
 - Where the documents leave the outcome open, ``expect/events.txt`` lists the
   values allowed as ``a/b``, and ``-`` for an event that may be missing
@@ -313,13 +313,13 @@ receive frame         ``len``, ``payload``, ``flags`` before it, ``share_zero``,
 ``map_busy_probe``    a refused (``WE``) shadow write after the first swap
 ``targets``           figures to check: {key: "<40", ...}
 ``bringup``           {order ``enable_last`` or ``enable_first``, coal_count,
-                      coal_time, irq_enable}: the setup follows the plan's
+                      coal_time, irq_enable}: the setup follows registers.rst's
                       bring-up sequence (part E), below
 ``cmd_order``         CMD_DONE compared in command order
 ``optional_events``   events the documents leave open may be missing
 ====================  ============================================================
 
-Bring-up (``bringup``, plan E3): poll ``STATUS.INIT_BUSY`` = 0; ``EQ_BASE``,
+Bring-up (``bringup``, registers.rst, Bring-up): poll ``STATUS.INIT_BUSY`` = 0; ``EQ_BASE``,
 ``EQ_SIZE``, ``COAL_COUNT``, ``COAL_TIME``, ``IRQ_ENABLE``, ``CTRL.EQ_EN`` = 1
 (read back); rings and frames in memory; channel configuration; maps and
 ``MAP_SWAP``, poll ``MAP_BUSY`` = 0; reset and start per direction (transmit
@@ -419,7 +419,7 @@ does not depend on process order.
    - Checks of the master: STB only with CYC; a stalled request keeps STB, WE,
      ADR, SEL and, on writes, DAT (after an ERR the master may withdraw it);
      CYC held while answers are due, except after an ERR in the cycle (the
-     bus abort of the plan, B2): in answer-all mode once no answer has come
+     architecture.rst, DMA engine, Bus abort): in answer-all mode once no answer has come
      for ``BUS_TIMEOUT`` clocks, in drop mode at any time (CYC kept high after
      the ERR is legal there, a beat offered after it is not); after a bus
      abort CYC low for two clocks; a request answered in its own clock unchanged
@@ -692,7 +692,7 @@ Test                        What it shows                                       
                             or OVERRUN/LOST as the model says
 ``bus_err``                 ERR on one channel's data, descriptor and status writes:        error isolation
                             that channel stops with BUS_ERR, others exact
-``bus_err_drop``            the same behind a memory that drops the cycle at ERR            bus abort (plan B2)
+``bus_err_drop``            the same behind a memory that drops the cycle at ERR            bus abort (architecture.rst)
 ``bus_err_status``          ERR on receive status writes and a write-back (kind 2, the      error isolation, events
                             descriptor stays owned, parked until a reset, then running),
                             and on three event writes (holes, ``EQ_LOST``, BUS_ERR);
@@ -725,7 +725,7 @@ Test                        What it shows                                       
 ``evq_enable``              ``EQ_BASE`` and ``EQ_SIZE`` writes answer ERR while             event queue enable (E1, E2)
                             ``CTRL.EQ_EN`` = 1; with ``EQ_EN`` = 0 no event is written,
                             ``EQ_LOST`` counts them, one OVERFLOW with the count after
-``bringup_enable_last``     the plan's bring-up order, ``CTRL.EQ_EN`` = 1 before the        bring-up
+``bringup_enable_last``     registers.rst's bring-up order, ``CTRL.EQ_EN`` = 1 before the        bring-up
                             channels, ``CTRL.ENABLE`` = 1 last; traffic in both directions
                             exact
 ``bringup_enable_first``    ``CTRL.ENABLE`` = 1 before channels and maps; traffic exact     bring-up
@@ -751,7 +751,7 @@ Test                        What it shows                                       
 ``evq``                     queue full, OVERFLOW event with count, coalescing by count      events
                             and by time
 ``reset_traffic``           reset in mid-traffic from random state, then normal traffic     reset
-``random_<seed>``           random maps, settings and frames on fixed seeds; latency        regression, plan B1
+``random_<seed>``           random maps, settings and frames on fixed seeds; latency        regression, same-clock answers
                             0..3, 0..1, 0..6 (seeds 1, 2, 3)
 ``fullload`` (line-card)    2,048 slots, back-to-back 32..1,500 octets, 20 ms, stall        targets
                             0.5, 100 map changes; the 464-channel map of the sizing rule

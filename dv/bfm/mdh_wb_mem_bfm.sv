@@ -47,7 +47,7 @@ module mdh_wb_mem_bfm #(
   bit err_word[word_addr_t];
   // Drop mode: after an ERR nothing more of that cycle is performed or answered, as behind a
   // crossbar that ends the slave-side cycle at ERR; the master may keep CYC high (it waits for
-  // BUS_TIMEOUT) and end the cycle at any time, but offers no more beats in it (plan B2).
+  // BUS_TIMEOUT) and end the cycle at any time, but offers no more beats in it (architecture.rst, DMA engine, Bus abort).
   // Answer-all mode (0): every accepted beat is answered while CYC stays high.
   bit err_drop = 1'b0;
   // The master's BUS_TIMEOUT (register 0x054, reset 64, 0 = never): in answer-all mode CYC may fall
@@ -385,13 +385,13 @@ module mdh_wb_mem_bfm #(
       if (wb_stb_i && !wb_cyc_i) begin
         fail("STB without CYC");
       end
-      // Bus abort (plan B2): CYC and STB stay low for two clocks.
+      // Bus abort (architecture.rst, DMA engine, Bus abort): CYC and STB stay low for two clocks.
       if (abort_low && wb_cyc_i) begin
         fail("CYC high again one clock after a bus abort (two clocks low)");
       end
       abort_low = 1'b0;
       // CYC low ends the cycle: answers still due are abandoned (B4). The master may do so only
-      // after an ERR in the cycle (the plan's bus abort, B2): in answer-all mode once no answer
+      // after an ERR in the cycle (architecture.rst, Bus abort): in answer-all mode once no answer
       // has come for BUS_TIMEOUT clocks, in drop mode at any time.
       if (!wb_cyc_i) begin
         if (outstanding != 0 && !(err_before && bus_timeout != 0 && quiet >= bus_timeout)) begin

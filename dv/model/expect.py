@@ -153,7 +153,7 @@ NEAR_BITS = 2     # channel bits within which two commands of one program group 
 
 
 def set_result(cmd, res):
-    """RESULT of a command (plan D5): 0 done, 1 ended by a later abort or
+    """RESULT of a command (architecture.rst, Commands): 0 done, 1 ended by a later abort or
     reset, 2 refused; a tuple lists the values allowed."""
     old = cmd.get('result', 0)
     if res == (0, 1) and old in (1, 2):
@@ -163,7 +163,7 @@ def set_result(cmd, res):
 
 class RxCommands:
     """One receive channel's stream decoded with its commands as the command
-    executor runs them (plan D2, D3): per channel and direction the running
+    executor runs them (architecture.rst, Commands): per channel and direction the running
     command and at most one held. A stop runs from its token to the frame end
     it waits for; the command written behind it is held and applies `delay`
     bits after that end; one more is refused (RESULT 2). An abort or a reset
@@ -252,7 +252,7 @@ class RxCommands:
 
     def _end_running(self, idx):
         """A reset or an abort ends the running stop and the held command
-        (plan D3): RESULT 1, unless the stop ends right then (both allowed)."""
+        (architecture.rst, Commands): RESULT 1, unless the stop ends right then (both allowed)."""
         res = 1
         end = self._stop_end_probe(idx) if self.record else None
         if self.stop_at == idx and self.rxr.first < 0:
@@ -275,7 +275,7 @@ class RxCommands:
         r = self.rxr
         if op == 'kick':
             self._result(cmd, 0)
-            self._apply(op, cmd, idx)          # plan D1: never held, done at once
+            self._apply(op, cmd, idx)          # architecture.rst, Commands: never held, done at once
             return
         if self.record and self.last_end is not None and \
                 0 <= idx - self.last_end < self.margin // 4:
@@ -393,7 +393,7 @@ def decode_rx(sc, lines, rx_cmds, shift=0.0, subst_alt=False, cuts=None, unsure=
     receives per channel the frames a reset cut in flight (dropped without
     status): epoch, first committed bit, octets completed, reset index.
     unsure, if given, receives per channel the ends of frames that an abort
-    closed right before a reset (plan D3: its status may or may not be
+    closed right before a reset (architecture.rst, Commands: its status may or may not be
     written)."""
     seen = {h: bytearray(buf) for h, buf in lines.items()}
     for sub in sc.rx_substitute:
@@ -744,7 +744,7 @@ def add_bound(sc, key, lo, hi, link=None):
 def rx_stops_on_pool(sc, c, frames, pool, refill_idx):
     """Completion of the stops of a channel with withheld descriptors: a stop
     waits for the refill's kick when frames wait in the pool (the kick is never
-    held behind it, plan D1). A command written while such a stop still runs is
+    held behind it, architecture.rst, Commands). A command written while such a stop still runs is
     not modelled."""
     o = sc.chans[c]
     cap = sc.rx_cap[c]
@@ -1048,7 +1048,7 @@ class TxTimeline:
         return None
 
     def abort_stop(self, t):
-        """An abort while a stop waits for its frame (plan D3): the stop ends and
+        """An abort while a stop waits for its frame (architecture.rst, Commands): the stop ends and
         the frame is aborted on the line now; it counts as sent and is written
         back; the descriptors after it stay owned (head rewound to the tail)."""
         k, it = self.stop_frame
@@ -1060,7 +1060,7 @@ class TxTimeline:
         self.free = t
 
     def command(self, cmd, t):
-        """One command as the executor runs it (plan D2, D3): a stop runs until
+        """One command as the executor runs it (architecture.rst, Commands): a stop runs until
         the frame it waits for has been sent; the command behind it is held and
         applied at that end, one more is refused (RESULT 2); an abort or a
         reset ends the stop and the held command (RESULT 1) and runs at once.
@@ -1179,7 +1179,7 @@ class TxTimeline:
         """Returns the channel bit position where the stop completes."""
         self._commit(t)
         if not self.running:
-            return t                # plan D3: on a stopped channel done at once
+            return t                # architecture.rst, Commands: on a stopped channel done at once
         cur = self._check_margin(t, True)
         if cur:
             self.sched.pop(0)
@@ -1214,7 +1214,7 @@ class TxTimeline:
     def reset(self, t, frames):
         self._commit(t)
         if self.pending_until(t) is not None:
-            # plan D3: the reset ends the pending stop; its frame is cut on the line
+            # architecture.rst, Commands: the reset ends the pending stop; its frame is cut on the line
             k, it = self.stop_frame
             m = margin_bits(self.cap, frame_at(self.cap, t))
             if t - it['s'] < m or it['e'] - t < m:
@@ -1226,7 +1226,7 @@ class TxTimeline:
         self.stop_frame = None
         last = self.out[-1] if self.out else None
         if last and last['kind'] == 'abort' and last['wb'] and last['e'] == t:
-            # written right behind an abort: its write-back may be dropped (plan D3)
+            # written right behind an abort: its write-back may be dropped (architecture.rst, Commands)
             if not self.sc.optional_events:
                 raise CaseError('tx channel %d: abort and reset back to back need '
                                 'optional_events' % self.o['chan'])

@@ -14,7 +14,7 @@ REG = {'ID': 0x000, 'VERSION': 0x004, 'CAPS': 0x008, 'CTRL': 0x00C, 'STATUS': 0x
        'IRQ_ENABLE': 0x048, 'COAL_COUNT': 0x04C, 'COAL_TIME': 0x050}
 EVQ_REGS = ('EQ_PROD', 'EQ_CONS', 'EQ_LOST', 'IRQ_STATUS', 'IRQ_ENABLE', 'COAL_COUNT',
             'COAL_TIME', 'CTRL', 'EQ_BASE', 'EQ_SIZE')
-CTRL_ENABLE, CTRL_EQ_EN = 1, 2          # plan E1: CTRL.EQ_EN, bit 1
+CTRL_ENABLE, CTRL_EQ_EN = 1, 2          # registers.rst, CTRL.EQ_EN: CTRL.EQ_EN, bit 1
 ID_VALUE = 0x4D444843
 RX_MAP, TX_MAP = 0x10000, 0x14000             # shadow windows
 CHAN_CFG = 0x40000
@@ -167,7 +167,7 @@ def setup(sc, prog, eq_base, eq_size, rx_plan, tx_plan, tx_timelines, events):
     S = sc.S
     bring = sc.bringup
     if bring:
-        # bring-up sequence of the architecture plan, part E
+        # bring-up sequence of the registers.rst, Bring-up
         prog.lines.append('# bring-up (%s): wait for the reset sweep' % bring['order'])
         prog.poll(REG['STATUS'], 0, 1, INIT_WAIT_US)
     prog.lines.append('# identity, then the event queue (then EQ_EN) before anything can post')
@@ -179,7 +179,7 @@ def setup(sc, prog, eq_base, eq_size, rx_plan, tx_plan, tx_timelines, events):
         prog.w(REG['COAL_COUNT'], bring['coal_count'])
         prog.w(REG['COAL_TIME'], bring['coal_time'])
         prog.w(REG['IRQ_ENABLE'], bring['irq_enable'])
-    # plan E1: no event is written before CTRL.EQ_EN = 1, so it follows the queue's
+    # registers.rst, CTRL.EQ_EN: no event is written before CTRL.EQ_EN = 1, so it follows the queue's
     # setup at once; enable_first sets ENABLE with it
     ctrl = CTRL_EQ_EN | (CTRL_ENABLE if bring and bring['order'] == 'enable_first' else 0)
     prog.w(REG['CTRL'], ctrl)
@@ -239,7 +239,7 @@ def setup(sc, prog, eq_base, eq_size, rx_plan, tx_plan, tx_timelines, events):
             kicks.append(('kick', 'tx', c))
     for op, d, c in cmds:
         prog.w(REG['CMD'], cmd_word(op, d, c))
-    # plan D1: a kick is never held, so it waits until the start (held behind the
+    # architecture.rst, Commands: a kick is never held, so it waits until the start (held behind the
     # reset) is done; a kick that came first would be lost with the reset's state
     for op, d, c in kicks:
         prog.lines.append('V %d 1 %d %04x 1 %d' % (EV_CMD_DONE, c, OPS['start'], KICK_WAIT_US))
@@ -298,11 +298,11 @@ def map_changes(sc, groups, events):
 
 
 def commands(sc, groups, rx_plan, tx_plan, tx_timelines, events):
-    """Timed commands with their CMD_DONE events. INFO = OP | RESULT << 4 (plan D5),
+    """Timed commands with their CMD_DONE events. INFO = OP | RESULT << 4 (architecture.rst, Commands),
     RESULT as the receive and transmit models found it (0, 1 or 2, or the values
     allowed). A V line waits for a command's CMD_DONE where the case asks
     (within_us) and before the kick of a start that may be held: a kick is never
-    held (plan D1), so it follows the start's CMD_DONE."""
+    held (architecture.rst, Commands), so it follows the start's CMD_DONE."""
     waits = []
 
     def command(g, op, d, c, f, res=0):
@@ -465,7 +465,7 @@ def build(sc, rx_rings, tx_timelines, events):
                 prog.lines.append(evq.line(line[1], g['f'] + (0.3 if g['settle'] else 0.0)))
             else:
                 prog.lines.append(line)
-    # plan E1: events posted while CTRL.EQ_EN = 0 are not written; the OVERFLOW
+    # registers.rst, CTRL.EQ_EN: events posted while CTRL.EQ_EN = 0 are not written; the OVERFLOW
     # event carries their count once the queue is enabled again
     for ev in evq.dropped:
         events.remove(ev)
@@ -573,7 +573,7 @@ def line_cost(lines):
 
 
 class EventQueueModel:
-    """Event queue and coalescing per registers.rst and plan E1, driven by the
+    """Event queue and coalescing per registers.rst and registers.rst, CTRL.EQ_EN, driven by the
     expected events' estimated times (line frames) and the program's own
     writes. The setup enables the queue (CTRL.EQ_EN) before any event; while a
     program line has it at 0, events count in EQ_LOST and are not written, and

@@ -152,7 +152,7 @@ def cut_frame(sc, tl, ld, up_at):
 
 
 def stop_in_skip(sc, tl, ld, k, sent, f_down, f_up):
-    """Plan v2, D6: a stop written while the line is down, right after the loss
+    """architecture.rst, Commands: a stop written while the line is down, right after the loss
     cut frame k in its data, finds the engine skipping the rest of that frame
     (or, if the skip is already over, waiting at the next header): it finishes
     the skip and stops at the next header, so no later frame is touched. The

@@ -311,14 +311,14 @@ def unordered_costs(e, g, holes_ok):
 
 def unordered_cmd(info):
     """A kick's CMD_DONE, and a refused command's (RESULT 2), are posted at once:
-    outside the command order of their channel (plan D1, D3)."""
+    outside the command order of their channel (architecture.rst, Commands)."""
     return info is not None and (info & 7 == 5 or (info >> 4) & 3 == 2)
 
 
 def compare_events(exp, got, ignore, fails, cmd_order=False, bounds=None, holes=None,
                    fenced=None):
     """An expected INFO may be a tuple of the values allowed, None: the event may be
-    missing. cmd_order: CMD_DONE in command order per channel and direction (plan D5),
+    missing. cmd_order: CMD_DONE in command order per channel and direction (architecture.rst, Commands),
     kicks and refused commands as a multiset; otherwise all as a multiset. bounds
     {key: (lo, hi, end)}: the first end expected events of key may end after any of the
     first lo..hi (those past hi cannot be; the rest are exact); holes: entries not

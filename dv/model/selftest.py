@@ -324,7 +324,7 @@ def receiver_commands():
 
 @test
 def receiver_command_sequences():
-    # plan D2/D3 on one receive stream: a stop runs until its frame end, the
+    # architecture.rst, Commands on one receive stream: a stop runs until its frame end, the
     # command behind it is held, one more is refused at once; an abort or a reset
     # ends the stop and the held command; a kick is never held
     bits = two_frames(8).bits
@@ -372,7 +372,7 @@ def receiver_command_sequences():
 
 @test
 def command_pairs_outcomes():
-    """Expected outcomes of the pair cases, worked out by hand from plan D (v2)."""
+    """Expected outcomes of the pair cases, worked out by hand from architecture.rst, Commands."""
     pairs = [(a, b) for a in ('start', 'stop', 'abort', 'reset')
              for b in ('start', 'stop', 'abort', 'reset')]
 
@@ -426,7 +426,7 @@ def command_pairs_outcomes():
 @test
 def cmd_done_order_check():
     # cmd_order: start, stop, abort and reset in command order; a kick and a refused
-    # command are posted at once, so they may come anywhere (plan D1, D3, D5)
+    # command are posted at once, so they may come anywhere (architecture.rst, Commands)
     exp = [(6, 0, 1, x) for x in (0x04, 0x01, 0x02, 0x05, 0x22, (0x01, 0x11))]
 
     def fails(got):

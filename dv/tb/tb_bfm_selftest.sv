@@ -489,7 +489,7 @@ module tb_bfm_selftest;
     end
   endtask
 
-  // Bus aborts at ERR (latency 1, plan B2). Answer-all: CYC dropped the clock after an ERR with
+  // Bus aborts at ERR (latency 1, architecture.rst, Bus abort). Answer-all: CYC dropped the clock after an ERR with
   // an answer due is legal once BUS_TIMEOUT clocks passed without an answer (1 here), flagged at
   // the default 64; CYC must then stay low two clocks; a stalled beat may be withdrawn after an
   // ERR. Drop: the beat accepted in the ERR clock is performed but not answered, CYC kept high

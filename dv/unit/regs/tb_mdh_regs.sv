@@ -267,7 +267,7 @@ module tb_mdh_regs;
   end
 
   ////// Command checker //////
-  // The executor as plan v2 (part D) states it, per {dir, chan}: one command runs and
+  // The executor as architecture.rst, Commands states it, per {dir, chan}: one command runs and
   // at most one is held. A new command starts if none runs; a reset ends the running
   // and the held command (CMD_DONE RESULT 1 each) and starts; an abort while a stop
   // runs ends that stop and the held command the same way; otherwise it is held, or,
@@ -334,8 +334,8 @@ module tb_mdh_regs;
   // Which command an issued item belongs to: the first open command whose next step it
   // is. An open command may be passed over only if it is complete (it posts soon), a
   // later command may end it, or it may be refused; a held command thus starts only
-  // after the running one is done. A step of an ended command may still go out (plan
-  // D4: the unit takes the newer step over it, its completion is dropped), but only
+  // after the running one is done. A step of an ended command may still go out (architecture.rst,
+  // Commands: the unit takes the newer step over it, its completion is dropped), but only
   // the step it had reached.
   function automatic int attribute(bit is_dma, int key, int op);
     if (is_dma && op == int'(DmaKick)) begin
@@ -439,9 +439,16 @@ module tb_mdh_regs;
         end else begin
           c_dma_iss[it/4][it%4] = 1;
           dmaf[key].push_back(it);
+          // A kick's CMD_DONE is posted at once: it may come before or after its DMA op.
+          if (dma_cmd.data.op == DmaKick && c_posted[it/4]) begin
+            int at;
+            at = -1;
+            foreach (kq[key][k]) if (at < 0 && kq[key][k] == it / 4) at = k;
+            if (at >= 0) kq[key].delete(at);
+          end
         end
       end
-      // CMD_DONE: INFO [2:0] OP, [5:4] RESULT (plan D5).
+      // CMD_DONE: INFO [2:0] OP, [5:4] RESULT (architecture.rst, Commands).
       if (ev_cmd.valid && ev_cmd.ready) begin
         int key, id, op, res, found;
         event_t e;
@@ -454,10 +461,13 @@ module tb_mdh_regs;
             || res > ResRefused)
           fail($sformatf("malformed CMD_DONE info 0x%04x", e.info));
         else if (op == int'(CmdKick)) begin
-          if (kq[key].size() == 0) fail("CMD_DONE of a kick that was not taken");
+          found = -1;
+          foreach (kq[key][k]) if (found < 0 && !c_posted[kq[key][k]]) found = k;
+          if (found < 0) fail("CMD_DONE of a kick that was not taken");
           else begin
-            id = kq[key].pop_front();
+            id = kq[key][found];
             if (res != ResDone) fail($sformatf("kick CMD_DONE with RESULT %0d", res));
+            if (c_dma_iss[id][0]) kq[key].delete(found);
           end
         end else if (res == ResRefused) begin
           // Posted at once: any open command of that op that could have been refused.
@@ -784,7 +794,7 @@ module tb_mdh_regs;
     end
   endtask
 
-  // CTRL.EQ_EN (plan E1); the checker fails any event write pushed after it reads 0.
+  // CTRL.EQ_EN (registers.rst, CTRL.EQ_EN); the checker fails any event write pushed after it reads 0.
   task automatic set_eq_en(bit en);
     wr(20'h0000C, {30'b0, en, enable});
     eq_en_now = en;
@@ -802,7 +812,7 @@ module tb_mdh_regs;
     if (d[2]) fail("STATUS.EQ_BUSY stays 1");
   endtask
 
-  // Plan E2: the queue moves only with EQ_EN = 0 and no event write outstanding.
+  // registers.rst, EQ_BASE: the queue moves only with EQ_EN = 0 and no event write outstanding.
   task automatic eq_config(bit [31:0] base, int size);
     set_eq_en(0);
     wait_eq_idle();
@@ -851,7 +861,7 @@ module tb_mdh_regs;
   ////// Test: random pipelined accesses to every register and window //////
   bit m_enable, m_eq_en;
   bit [29:0] m_base;
-  bit [3:0] m_size;
+  bit [ 3:0] m_size;
   bit [15:0] m_cons, m_cc, m_ct, m_bt;
   bit [3:0] m_irq_en;
   int m_map_wr_err, m_swap_rx[H], m_swap_tx[H];
@@ -907,7 +917,7 @@ module tb_mdh_regs;
         mask = 0;
       end
       'h0C: begin
-        // Plan E2: ERR while EQ_EN = 1 (no event write is outstanding in this test).
+        // registers.rst, EQ_BASE: ERR while EQ_EN = 1 (no event write is outstanding in this test).
         if (we && m_eq_en) err = 1;
         else if (we) begin
           m_base = d[31:2];
@@ -1214,7 +1224,7 @@ module tb_mdh_regs;
       if (tokf[k].size() != 0 || dmaf[k].size() != 0) fail("items without completion");
   endtask
 
-  // Plan v2, D1-D3, on receive channel 0 with its DMA held: a stop that waits blocks
+  // architecture.rst, Commands, on receive channel 0 with its DMA held: a stop that waits blocks
   // no other channel; a kick of the same channel is not held; the next command is held
   // and a third refused at once; a reset ends the stop and the held command (RESULT 1
   // each). Then an abort ends a waiting transmit stop and its held command the same way.
@@ -1388,7 +1398,7 @@ module tb_mdh_regs;
     $display("evq_err: hole at slot 2 keeps 0x%08x", stale);
   endtask
 
-  // Plan E1: while EQ_EN = 0 the writer takes every event and writes none; each counts
+  // registers.rst, CTRL.EQ_EN: while EQ_EN = 0 the writer takes every event and writes none; each counts
   // in EQ_LOST, and one OVERFLOW event carrying the count is written once it is 1 again.
   task automatic test_evq_en();
     bit [31:0] d, base;
@@ -1432,7 +1442,7 @@ module tb_mdh_regs;
     expect_rd(20'h00034, 32'd4, 32'hF, {"EQ_SIZE after a write refused ", when});
   endtask
 
-  // Plan E2: EQ_BASE and EQ_SIZE writes answer ERR while EQ_EN = 1 or an event write is
+  // registers.rst, EQ_BASE: EQ_BASE and EQ_SIZE writes answer ERR while EQ_EN = 1 or an event write is
   // outstanding (STATUS.EQ_BUSY) and change nothing; with both 0 they move the queue.
   task automatic test_evq_busy();
     bit [31:0] base;
