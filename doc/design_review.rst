@@ -156,52 +156,52 @@ bring-up. Their faults are merged below; the plan was then revised and built.
 =====  =================================================  ===  =================================================  ======================
 #      Failing case                                       Sev  Fix, or reason for none                            Covered by
 =====  =================================================  ===  =================================================  ======================
-T1     No bit clock (never started, or stopped): no word  H    the core side generates the lane's stream while    COV_T1
+T1     No bit clock (never started, or stopped): no word  H    the core side generates the lane's stream while    ``tx_down_clk_stop``
        or request reaches the engines, so receive and          the lane is down or in CLK_LOSS: all-ones words,
        transmit stops and aborts never complete                requests with ``line_ok`` = 0 and ``fill``
-T2     Commands waiting behind a pending stop fill the    H    per channel and direction a RAM entry holds the    COV_T2
+T2     Commands waiting behind a pending stop fill the    H    per channel and direction a RAM entry holds the    ``cmd_many_pending``
        shared 8-entry table; a reset cannot get in,            running and at most one held command; a further
        other channels' commands wait, the slave stalls         one is refused (RESULT 2); the FIFO head never
        ``CMD`` writes for good                                 waits for another channel
-T3     ``MAP_SWAP`` for a highway without a clock never   H    swaps complete on the down-lane stream's frame     COV_T3
+T3     ``MAP_SWAP`` for a highway without a clock never   H    swaps complete on the down-lane stream's frame     ``fp_faults``
        completes: bring-up hangs, its shadow is locked         starts (T1)
-T4     Receive stop while ``ENABLE`` = 0 never completes  H    while disabled, mapped bytes are issued as 0xFF    COV_T4
+T4     Receive stop while ``ENABLE`` = 0 never completes  H    while disabled, mapped bytes are issued as 0xFF    ``bringup_enable_last``
        (bytes issued as unmapped: no flag, no abort)           (map and swaps unchanged): open frames abort
-T5     Frames spliced across a disabled interval; a       H    same fix: cut frames close with ABORT, channels    COV_T4
+T5     Frames spliced across a disabled interval; a       H    same fix: cut frames close with ABORT, channels    none yet (known issue)
        tail fragment delivered as a frame                      hunt after re-enable
-T6     After a clock returns, one word of frozen and new  M    real words during CLK_LOSS are dropped except one  COV_T6
+T6     After a clock returns, one word of frozen and new  M    real words during CLK_LOSS are dropped except one  bank checker
        bits passes as aligned data                             with ``aligned`` = 0, which clears it; the one
                                                                transmit byte that may leave is documented
-T7     A slave that answers every beat after ERR feeds    H    ERR ends its beat and the master collects the      COV_T7
+T7     A slave that answers every beat after ERR feeds    H    ERR ends its beat and the master collects the      ``bus_err``
        stale answers into re-issued slots when the             other answers with CYC high; it ends the cycle
        master drops CYC at ERR                                 and re-issues only after ``BUS_TIMEOUT`` clocks
                                                                with no answer
 T8     Behind an interconnect that drops the cycle, a     H    not fixed: bounded window (``BUS_TIMEOUT`` plus    known issue
        re-issued status write or write-back overwrites         the re-issued beats); listed in the known issues
        a descriptor software already re-armed
-T9     Receive prefetch not emptied at re-issue: another  H    prefetch emptied, pool reads in flight discarded,  COV_T9
+T9     Receive prefetch not emptied at re-issue: another  H    prefetch emptied, pool reads in flight discarded,  ``bus_err_many``
        channel's words written with good status                stream restarted; assertion on beat addresses
-T10    Transmit response-buffer credit of abandoned       H    reservation returned at retire as planned minus    COV_T10
+T10    Transmit response-buffer credit of abandoned       H    reservation returned at retire as planned minus    ``bus_err_many``
        beats never returned: all transmit underruns            pushed; re-issued reads keep theirs
 T11    The error-bit cancel removes the failing           H    event writes are never cancelled by a channel's    ``bus_err``
        channel's own BUS_ERR event; ``EQ_PROD`` stops          error bit (the RTL already exempted them; now
                                                                documented)
-T12    A cancelled slot completes its tag ahead of older  M    cancelled slots retire in table order              COV_T12
+T12    A cancelled slot completes its tag ahead of older  M    cancelled slots retire in table order              master checker
        re-issued slots: FRAME_DONE before its write-back
-T13    A kick held behind a receive stop that waits for   H    kick is never held and posts no CMD_DONE           COV_T13
+T13    A kick held behind a receive stop that waits for   H    kick is never held; its CMD_DONE is posted at once ``cmd_kick_stop``
        that kick (empty ring): deadlock
-T14    A receive abort that starts at once overtakes an   M    an abort ends the running stop and the held        COV_T14
+T14    A receive abort that starts at once overtakes an   M    an abort ends the running stop and the held        ``cmd_pairs_rx_*``
        earlier held start: channel left running, or the        command (RESULT 1), then runs
        abort never completes
-T15    Transmit stop that cannot finish (line down, frame H    an abort or a reset ends a running stop            COV_T15
+T15    Transmit stop that cannot finish (line down, frame H    an abort or a reset ends a running stop            ``cmd_pairs_tx_*``
        does not fit the pool); the plan made the abort
        wait behind it
-T16    Transmit stop token in SKIP stops mid-frame; the   M    a stop in SKIP finishes the skip, then stops at    COV_T16
+T16    Transmit stop token in SKIP stops mid-frame; the   M    a stop in SKIP finishes the skip, then stops at    ``tx_down_loa_skip_stop``
        next start idles on a data word                         the next header
-T17    A unit's late completion gives a second CMD_DONE   M    the executor alone launches steps and posts        COV_T17
+T17    A unit's late completion gives a second CMD_DONE   M    the executor alone launches steps and posts        command checker
        after a reset; a stale stop token stops a               CMD_DONE; each step carries a tag that units
        restarted channel                                       echo; stale completions are dropped
-T18    Events written before the queue is set up (to      H    ``CTRL.EQ_EN``: while 0 events are counted in      COV_T18
+T18    Events written before the queue is set up (to      H    ``CTRL.EQ_EN``: while 0 events are counted in      ``evq_enable``
        ``EQ_BASE`` = 0); an ``EQ_BASE`` write during an        ``EQ_LOST``, not written; ``EQ_BASE`` and
        event write skews ``EQ_PROD`` for good                  ``EQ_SIZE`` writes answer ERR while ``EQ_EN`` = 1
                                                                or a write is outstanding
