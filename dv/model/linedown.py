@@ -6,7 +6,7 @@ import math
 
 import hdlc
 from cases import CaseError
-from expect import EV_CLK_LOSS, EV_LOA, EV_UNDERRUN, frame_at, frame_time
+from expect import EV_CLK_LOSS, EV_LOA, EV_RING_EMPTY, EV_UNDERRUN, frame_at, frame_time
 
 CLK_LOSS_US = {'linecard': 25.6, 'minimal': 102.4}   # ClkLossCycles at 80 MHz
 START_TO_REQUEST_US = 30.0   # start written at the frame pulse; the header lands long before
@@ -131,8 +131,15 @@ def cut_frame(sc, tl, ld, up_at):
         raise CaseError('line-down channel %d: the cut frame %d shows no abort' % (c, k))
     f_up = up_at(f_down)
     f_start = f_up
+    restart_evs = []
     if ld.get('stop'):
         f_start = stop_in_skip(sc, tl, ld, k, (tl.cap[f_down] - s_k) // 8, f_down, f_up)
+        # The ring was read whole before the stop, so the restart's start parks on it
+        # again (RING_EMPTY at each ring-empty park); its kick parks once more unless it
+        # comes while the first fetch is still in flight.
+        restart_evs = [(EV_RING_EMPTY, 1, c, 0, frame_time(tl.cap, tl.cap[f_start]) + 0.01),
+                       (EV_RING_EMPTY, 1, c, (0, None),
+                        frame_time(tl.cap, tl.cap[f_start]) + 0.02)]
     tl.sched = []
     tl.out = [{'kind': 'frame', 'payload': tl.ring[i], 'index': i, 'epoch': 0, 's': s, 'e': e,
                'wb': True} for i, s, e in sched[:k]]
@@ -148,7 +155,8 @@ def cut_frame(sc, tl, ld, up_at):
     if k + 1 < len(tl.ring):
         sc.tx_not_before.setdefault(c, []).append([k + 1, tl.cap[f_start]])
     # the frame's sent number: the frames sent before it since the reset
-    return f_down, [(EV_UNDERRUN, 1, c, k & 0xFF, frame_time(tl.cap, tl.cap[f_down]))]
+    return f_down, [(EV_UNDERRUN, 1, c, k & 0xFF, frame_time(tl.cap, tl.cap[f_down]))] + \
+        restart_evs
 
 
 def stop_in_skip(sc, tl, ld, k, sent, f_down, f_up):
@@ -166,6 +174,10 @@ def stop_in_skip(sc, tl, ld, k, sent, f_down, f_up):
                         % c)
     if f_up < f_down + 2:
         raise CaseError('line-down stop in SKIP on channel %d: the line is back too soon' % c)
+    # the stop's first step waits for the DMA to finish the frame it is reading: only
+    # if the whole ring fits the pool does the token find the engine in SKIP
+    if sum(pool_words(tl)) > 4 * tl.tx['units'] - 2:
+        raise CaseError('line-down stop in SKIP on channel %d: the ring must fit its pool' % c)
     rest = len(tl.ring[k]) + tl.tx['fcs'] // 8 - sent
     f_restart = max(f_up, f_down + 1 + rest) + 2
     if f_restart + 4 >= sc.nframes - 2:

@@ -28,8 +28,16 @@ timeslots each, in SystemVerilog, for 80 MHz on IHP SG13G2.
 - Per-channel descriptor rings in host memory with ownership, 16-byte pool units,
   bursts of up to 16 beats with four transactions outstanding, a status never
   before its data are acknowledged, a bus error stops only its channel.
-- Per-channel start, stop, abort and reset; an event queue in host memory with
-  count and time interrupt coalescing and counted overflow.
+- Per-channel start, stop, abort and reset, ordered per channel and direction
+  (one running, one held, a further one refused), each answered by one
+  CMD_DONE with a result code; an event queue in host memory, enabled by
+  ``CTRL.EQ_EN``, with count and time interrupt coalescing and counted overflow.
+- Robust at power-up and on the bus: highway clocks may start before, during or
+  after reset, stop and return (a dead highway's channels see an all-ones line,
+  so stops, aborts and swaps complete); the master takes answers in the
+  accepting clock, and behind an interconnect that ends the cycle at ERR it
+  ends the cycle after ``BUS_TIMEOUT`` silent clocks and re-issues the other
+  channels' transactions. Bring-up sequence in ``doc/registers.rst``.
 
 Documents: `doc/architecture.rst` (units, budgets), `doc/registers.rst`
 (register map and host formats; `sw/include/mdh_regs.h`), `doc/verification.rst`
