@@ -194,6 +194,7 @@ module mdh_wb_mem_bfm #(
       if (!rst_ni) begin
         rsp_q.delete();
         outstanding = 0;
+        last_due    = 0;  // answers dropped at a reset hold up no later one
         held_valid  = 1'b0;
         wb_ack_o    <= 1'b0;
         wb_err_o    <= 1'b0;

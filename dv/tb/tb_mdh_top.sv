@@ -6,7 +6,9 @@ module tb_mdh_top;
   import mdh_dv_pkg::*;
 
   localparam real CoreHalfPeriodNs = 6.25;  // 80 MHz
-  localparam real ResetNs = 2000.0;  // several bit clocks of the slowest highway
+  localparam real ResetNs = 2000.0;  // several bit clocks of the slowest highway (+reset_us)
+  localparam real PollGapNs = 1000.0;  // between the reads of a P line
+  localparam real PollLimitUs = 5000.0;
   localparam real FrameUs = 125.0;
 
   // Event types (registers and host-memory formats, section Event entry).
@@ -81,6 +83,11 @@ module tb_mdh_top;
   logic [31:0] ring_base[2][NumChannels];
   int unsigned ring_log2[2][NumChannels];
   bit args_ready = 1'b0;
+  real reset_ns = ResetNs;
+  bit por_done = 1'b0;  // power-on reset released
+  int unsigned resets = 0;  // X lines run
+  real rst_assert_ns = 0.0;  // the last X line's reset
+  real rst_release_ns = 0.0;
   int unsigned framers_ready = 0;
   int unsigned stim_frames_max = 0;
 
@@ -117,11 +124,17 @@ module tb_mdh_top;
     forever #(CoreHalfPeriodNs) clk = ~clk;
   end
 
+  // Power-on reset. The falling edge at 1 ns stands for the level that clears the asynchronously
+  // reset flops from power-up; without an edge they would keep their random initial state.
   initial begin
-    rst_n = 1'b0;
-    #(ResetNs);
-    @(negedge clk);
     rst_n = 1'b1;
+    #1;
+    rst_n = 1'b0;
+    wait (args_ready);
+    #(reset_ns - 1.0);
+    @(negedge clk);
+    rst_n    = 1'b1;
+    por_done = 1'b1;
   end
 
   mdh_top u_dut (
@@ -270,6 +283,9 @@ module tb_mdh_top;
       drain_us = real_value(value, ok);
     end else if (key == "timeout_us") begin
       timeout_us = real_value(value, ok);
+    end else if (key == "reset_us") begin
+      reset_ns = 1000.0 * real_value(value, ok);
+      ok = ok && reset_ns >= 100.0;
     end else if (key == "seed") begin
       seed = dec_value(value, ok);
     end else if (key == "eq_base") begin
@@ -377,6 +393,7 @@ module tb_mdh_top;
       apply_arg({"+timeout_us=", value}, "command line");
     end
     if ($value$plusargs("seed=%s", value)) apply_arg({"+seed=", value}, "command line");
+    if ($value$plusargs("reset_us=%s", value)) apply_arg({"+reset_us=", value}, "command line");
     if ($value$plusargs("eq_base=%s", value)) apply_arg({"+eq_base=", value}, "command line");
     if ($value$plusargs("eq_size=%s", value)) apply_arg({"+eq_size=", value}, "command line");
     for (int h = 0; h < NumHighways; h++) begin
@@ -524,6 +541,50 @@ module tb_mdh_top;
 
   ////// Host program (stim/prog.txt) //////
 
+  // P line: read until the value matches under the mask.
+  task automatic poll(input logic [19:0] adr, input logic [31:0] dat, input logic [31:0] mask,
+                      input string tag);
+    logic    [31:0] rdat;
+    realtime        limit;
+    limit = $realtime + PollLimitUs * 1000.0;
+    forever begin
+      u_host.read(adr, rdat, tag);
+      if ((rdat & mask) == (dat & mask)) break;
+      if ($realtime > limit) begin
+        fail($sformatf(
+             "%s: 0x%05x = 0x%08x after %0.0f us, expected 0x%08x under mask 0x%08x",
+             tag,
+             adr,
+             rdat,
+             PollLimitUs,
+             dat,
+             mask
+             ));
+        break;
+      end
+      /* verilator lint_off ZERODLY */
+      #(PollGapNs);
+      /* verilator lint_on ZERODLY */
+    end
+  endtask
+
+  // X line: rst_ni low for us microseconds, asserted and released at falling core clock edges;
+  // the framers keep running. The receive rings as they stand at the reset go to
+  // out/pre_rx_ch<c>.txt (the program sets them up again afterwards).
+  task automatic pulse_reset(input real us);
+    @(negedge clk);
+    rst_n = 1'b0;
+    rst_assert_ns = $realtime;
+    resets++;
+    dump_rx_rings("pre_rx_ch");
+    /* verilator lint_off ZERODLY */
+    #(us * 1000.0);
+    /* verilator lint_on ZERODLY */
+    @(negedge clk);
+    rst_n = 1'b1;
+    rst_release_ns = $realtime;
+  endtask
+
   task automatic run_prog();
     string              path;
     string              line;
@@ -577,12 +638,14 @@ module tb_mdh_top;
             ev_slots = 0;
           end
         end
-      end else if (cmd == "R" && toks.size() == 4) begin
+      end else if ((cmd == "R" || cmd == "P") && toks.size() == 4) begin
         adr  = hex_value(toks[1], ok);
         dat  = hex_value(toks[2], ok2);
         mask = hex_value(toks[3], ok3);
         if (!ok || !ok2 || !ok3) begin
           fail($sformatf("%s: bad number", tag));
+        end else if (cmd == "P") begin
+          poll(adr[19:0], dat, mask, tag);
         end else begin
           u_host.read(adr[19:0], rdat, tag);
           if ((rdat & mask) != (dat & mask)) begin
@@ -613,6 +676,13 @@ module tb_mdh_top;
           #(us * 1000.0);
           /* verilator lint_on ZERODLY */
         end
+      end else if (cmd == "X" && toks.size() == 2) begin
+        us = real_value(toks[1], ok);
+        if (!ok || us < 0.1) begin
+          fail($sformatf("%s: bad time", tag));
+        end else begin
+          pulse_reset(us);
+        end
       end else if (cmd == "Q" && toks.size() == 2) begin
         n = dec_value(toks[1], ok);
         if (!ok || n < 0) fail($sformatf("%s: bad count", tag));
@@ -638,19 +708,25 @@ module tb_mdh_top;
     end
   endtask
 
-  task automatic dump_results();
+  // out/<name><c>.txt for every receive ring.
+  task automatic dump_rx_rings(input string name);
     int fd;
-    if (dumped) return;
-    dumped = 1'b1;
-    close_window();
     for (int c = 0; c < NumChannels; c++) begin
       if (ring_ok[0][c]) begin
-        fd = $fopen($sformatf("%s/out/rx_ch%0d.txt", case_dir, c), "w");
+        fd = $fopen($sformatf("%s/out/%s%0d.txt", case_dir, name, c), "w");
         if (fd == 0) $fatal(1, "tb_mdh_top: cannot write %s/out", case_dir);
         u_mem.dump_rx_ring(fd, ring_base[0][c], ring_log2[0][c]);
         $fclose(fd);
       end
     end
+  endtask
+
+  task automatic dump_results();
+    int fd;
+    if (dumped) return;
+    dumped = 1'b1;
+    close_window();
+    dump_rx_rings("rx_ch");
     // The last 2^EQ_SIZE slots answered are still in memory.
     fd = $fopen({case_dir, "/out/events.txt"}, "w");
     if (eq_known) begin
@@ -684,6 +760,11 @@ module tb_mdh_top;
     $fdisplay(fd, "holds_fired %0d", u_mem.holds_fired);
     for (int h = 0; h < NumHighways; h++) begin
       $fdisplay(fd, "map_changes_hwy%0d %0d", h, swaps_per_hwy[h]);
+    end
+    $fdisplay(fd, "resets %0d", resets);
+    if (resets != 0) begin
+      $fdisplay(fd, "rst_assert_ns %0.3f", rst_assert_ns);
+      $fdisplay(fd, "rst_release_ns %0.3f", rst_release_ns);
     end
     $fdisplay(fd, "tb_errors %0d", errors + u_host.errors + u_mem.errors);
     $fclose(fd);
@@ -719,7 +800,7 @@ module tb_mdh_top;
     timeout_set = 1'b1;
     $display("tb_mdh_top: %0d highways x %0d slots, %0d channels, case %s", NumHighways, NumSlots,
              NumChannels, case_dir);
-    wait (rst_n);
+    wait (por_done);
     run_prog();
     @(negedge clk);
     close_window();
