@@ -11,7 +11,7 @@ module tb_mdh_hwy
   localparam int unsigned G = S / 4;
 
   logic clk = 1'b0;
-  logic rst_async_n = 1'b0;
+  logic rst_async_n = 1'b1;  // falls at 1 ns: the asynchronous clear from power-up
   logic rst_n;
   logic enable;
   always #6.25 clk = !clk;
@@ -229,7 +229,8 @@ module tb_mdh_hwy
       have_tag[h] = 1'b0;
       clk_ok_prev[h] = 1'b1;
     end
-    #200ns rst_async_n = 1'b1;
+    #1ns rst_async_n = 1'b0;
+    #199ns rst_async_n = 1'b1;
     #(EnableOffNs - 200.0) enable = 1'b0;
     #(EnableOnNs - EnableOffNs) enable = 1'b1;
     wait (framer_done == '1);

@@ -257,11 +257,15 @@ module tb_mdh_regs;
   endtask
 
   ////// Swap pulse counters //////
-  int swap_cnt_rx[H], swap_cnt_tx[H];
+  int swap_cnt_rx[H] = '{default: 0};
+  int swap_cnt_tx[H] = '{default: 0};
   always @(posedge clk) begin
-    for (int h = 0; h < H; h++) begin
-      if (rx_swap_req[h]) swap_cnt_rx[h]++;
-      if (tx_swap_req[h]) swap_cnt_tx[h]++;
+    // Out of reset only: until its first edge in reset a flop holds its power-up value.
+    if (rst_n) begin
+      for (int h = 0; h < H; h++) begin
+        if (rx_swap_req[h]) swap_cnt_rx[h]++;
+        if (tx_swap_req[h]) swap_cnt_tx[h]++;
+      end
     end
   end
 
@@ -661,7 +665,7 @@ module tb_mdh_regs;
   endfunction
 
   ////// Stimulus helpers //////
-  int ev_seq[6];
+  int ev_seq[6] = '{default: 0};
   function automatic event_t mk_ev(int src, bit loa = 0);
     event_t e;
     ev_type_e types[9] = '{
@@ -746,7 +750,9 @@ module tb_mdh_regs;
   bit [3:0] m_size;
   bit [15:0] m_cons, m_cc, m_ct;
   bit [3:0] m_irq_en;
-  int m_map_wr_err, m_swap_rx[H], m_swap_tx[H];
+  int m_map_wr_err = 0;
+  int m_swap_rx[H] = '{default: 0};
+  int m_swap_tx[H] = '{default: 0};
   bit [31:0] wref[int];
 
   function automatic void glob_model(bit we, int word, bit [31:0] d, output bit err,
