@@ -9,6 +9,7 @@ import os
 import subprocess
 import sys
 import time
+import zlib
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 BUILD = os.path.join(ROOT, "build")
@@ -34,6 +35,14 @@ UNITS = [
 # which `make fullload` runs (and `--cases` selects explicitly).
 LONG_CASES = ("fullload",)
 KNOWN = os.path.join(ROOT, "dv", "tests", "known_failures.txt")
+# Every flop and memory without reset starts random (Verilator's default --x-initial unique),
+# from a seed fixed per run (the unit runs' own seeds; a hash of the case and configuration).
+RAND_INIT = "+verilator+rand+reset+2"
+
+
+def rand_seed(*parts):
+    """A stable seed per name (Python's hash() is salted per process)."""
+    return zlib.crc32("/".join(str(p) for p in parts).encode()) % 0x7FFFFFFF + 1
 
 
 def known_failures():
@@ -103,7 +112,10 @@ def main():
     ap.add_argument("--cases", default="")
     ap.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     ap.add_argument("--top-only", action="store_true", help="only the top-level cases")
+    ap.add_argument("--zero-init", action="store_true",
+                    help="zeroed instead of random initial state (to tell reset faults apart)")
     args = ap.parse_args()
+    init = [] if args.zero_init else [RAND_INIT]
     configs = args.configs.split()
     os.makedirs(BUILD, exist_ok=True)
     results = []
@@ -132,7 +144,8 @@ def main():
         simv = build("selftest_bfm", "tb_bfm_selftest", ["dv/tb/tb_bfm_selftest.f"], args.jobs)
         log = os.path.join(BUILD, "selftest_bfm", "run.log")
         record("selftest_bfm", simv is not None and
-               passed(run([simv, "+dir=" + os.path.join(BUILD, "selftest_bfm")], log), log,
+               passed(run([simv, "+dir=" + os.path.join(BUILD, "selftest_bfm")] + init +
+                          ["+verilator+seed+%d" % rand_seed("selftest_bfm")], log), log,
                       "PASS tb_bfm_selftest"), log)
 
     # Build every simulator in parallel (each Verilator run uses a few jobs), then run.
@@ -164,7 +177,8 @@ def main():
         if simv is None:
             return ("%s seed %d" % (name, seed), False, os.path.join(BUILD, name, "build.log"))
         log = os.path.join(BUILD, name, "run_seed%d.log" % seed)
-        ok = passed(run([simv, "+seed=%d" % seed, "+verilator+seed+%d" % seed], log), log, "PASS")
+        ok = passed(run([simv, "+seed=%d" % seed] + init + ["+verilator+seed+%d" % seed], log),
+                    log, "PASS")
         return ("%s seed %d" % (name, seed), ok, log)
 
     with cf.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as ex:
@@ -188,7 +202,8 @@ def main():
         if run([sys.executable, "dv/run.py", "gen", case, "--config", cfg, "--out", d],
                os.path.join(d, "gen.log")) != 0:
             return (cfg, case, False, os.path.join(d, "gen.log"))
-        if not passed(run([simv, "+dir=" + d], log), log, "tb_mdh_top: done"):
+        cmd = [simv, "+dir=" + d] + init + ["+verilator+seed+%d" % rand_seed(cfg, case)]
+        if not passed(run(cmd, log), log, "tb_mdh_top: done"):
             return (cfg, case, False, log)
         clog = os.path.join(d, "check.log")
         ok = passed(run([sys.executable, "dv/run.py", "check", case, "--config", cfg, "--dir", d],
