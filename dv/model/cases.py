@@ -183,6 +183,16 @@ def expand(name, config, raw=None):
                      int(ppm.get(str(h), 0)) if isinstance(ppm, dict) else int(ppm))
         sc.phase_ns[h] = (rng.randrange(0, 125000, 125) if phase == 'random' else
                           int(phase.get(str(h), 0)) if isinstance(phase, dict) else int(phase))
+    # power-on reset length, and each highway's first clock edge relative to its release
+    sc.reset_us = spec.get('reset_us')
+    start = framer.get('start_us')
+    if start is not None:
+        for h in range(sc.H):
+            rel = start.get(str(h)) if isinstance(start, dict) else start
+            if rel is not None:
+                sc.phase_ns[h] = int(round(1000 * (reset_us(sc) + rel)))
+                if sc.phase_ns[h] < 0:
+                    raise CaseError('highway %d starts before time 0: lengthen reset_us' % h)
     sc.fp_faults = framer.get('faults', [])
     sc.clk_stops = framer.get('clk_stops', [])
     sc.events_mode = spec.get('events', 'strict')
@@ -273,8 +283,74 @@ def expand(name, config, raw=None):
                 cmd['frames_bytes'] = tx_frames(o, cmd['frames'], None, sc, rng)
             elif 'frames_gen' in cmd:
                 cmd['frames_bytes'] = tx_frames(o, None, cmd['frames_gen'], sc, rng, own=False)
+    sc.hw_reset = spec.get('hw_reset')
+    if sc.hw_reset:
+        add_hw_reset(sc, rng)
     allocate_pools(sc)
     return sc
+
+
+def reset_us(sc):
+    return 2.0 if sc.reset_us is None else float(sc.reset_us)
+
+
+def pulse_us(sc, h, f):
+    """Nominal time of frame f's pulse on highway h, its clock stops included."""
+    stops = sum(st['us'] for st in sc.clk_stops if st['hwy'] == h and st['frame'] <= f)
+    return sc.phase_ns[h] / 1000.0 + 125.0 * f + stops
+
+
+def frame_of(sc, h, t_us):
+    """Last frame of highway h whose pulse is at or before t_us (-1: none)."""
+    f = -1
+    while f + 1 < sc.nframes and pulse_us(sc, h, f + 1) <= t_us:
+        f += 1
+    return f
+
+
+def add_hw_reset(sc, rng):
+    """rst_ni pulsed in mid-traffic (case key hw_reset: hwy, frame, offset_us, us,
+    restart_frame, tx): per channel and direction a reset at the end of the frame
+    holding the pulse and a start in the frame before the restart frame, marked
+    hw. The program pulses rst_ni and brings the block up again (hostprog.restart);
+    the frames the tx gen makes are the transmit rings after the restart."""
+    hr = sc.hw_reset
+    h0 = hr.get('hwy', 0)
+    sc.rst_assert_us = pulse_us(sc, h0, hr['frame']) + hr.get('offset_us', 40)
+    sc.rst_release_us = sc.rst_assert_us + hr.get('us', 5)
+    restart_us = pulse_us(sc, h0, hr['restart_frame'])
+    # per highway: the frame holding the pulse, and the restart frame
+    sc.rst_frame = {h: frame_of(sc, h, sc.rst_assert_us) for h in range(sc.H)}
+    sc.restart_frame = {h: frame_of(sc, h, restart_us) for h in range(sc.H)}
+    for h in range(sc.H):
+        if sc.restart_frame[h] < sc.rst_frame[h] + 4:
+            raise CaseError('highway %d: restart frame too close to the reset' % h)
+    if sc.prog or sc.refills or sc.bus_errors or sc.underruns or sc.changes:
+        raise CaseError('hw_reset with program lines, refills, bus errors, underruns or map '
+                        'changes: not modelled')
+    for cmd in sc.cmds:
+        if cmd.get('at_frame', 0) >= min(sc.rst_frame.values()):
+            raise CaseError('command after the hardware reset: not modelled')
+    for st in sc.clk_stops:
+        t0 = pulse_us(sc, st['hwy'], st['frame'] - 1) + 125.0
+        if not (t0 < sc.rst_assert_us and sc.rst_release_us < t0 + st['us']):
+            raise CaseError('clock stops other than one across the reset: not modelled')
+    for c, o in sorted(sc.chans.items()):
+        if o['rx'] is not None and c in sc.rx_cap:
+            h = sc.rx_hwy[c]
+            sc.cmds.append({'chan': c, 'dir': 'rx', 'op': 'reset', 'hw': True,
+                            'at_frame': sc.rst_frame[h] + 1})
+            sc.cmds.append({'chan': c, 'dir': 'rx', 'op': 'start', 'hw': True,
+                            'at_frame': sc.restart_frame[h] - 1})
+        if o['tx'] is not None and c in sc.tx_cap:
+            h = sc.tx_hwy[c]
+            frames = tx_frames(o, None, hr.get('tx'), sc, rng, own=False)
+            if not frames:
+                raise CaseError('tx channel %d has no frame after the restart' % c)
+            sc.cmds.append({'chan': c, 'dir': 'tx', 'op': 'reset', 'hw': True,
+                            'at_frame': sc.rst_frame[h] + 1, 'frames_bytes': frames})
+            sc.cmds.append({'chan': c, 'dir': 'tx', 'op': 'start', 'hw': True,
+                            'at_frame': sc.restart_frame[h] - 1})
 
 
 def randomise_settings(o, rng):

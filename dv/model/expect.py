@@ -207,12 +207,13 @@ def decode_rx(sc, lines, rx_cmds, shift=0.0, subst_alt=False, cuts=None):
         frames = []
         epoch = 0
         at = 0
-        for f, op, _ in rx_cmds.get(c, []):
+        for f, op, cmd in rx_cmds.get(c, []):
             idx = cap[f] + int(shift * (cap[min(f + 1, sc.nframes)] - cap[f]))
             idx = max(at, min(idx, len(bits)))
             rxr.run(bits, at, idx)
+            # a hardware reset takes the cut frame's pool words with it
             if op == 'reset' and cuts is not None and rxr.state == hdlc.OPEN \
-                    and rxr.first >= 0:
+                    and rxr.first >= 0 and not cmd.get('hw'):
                 cuts.setdefault(c, []).append({'epoch': epoch, 'first': rxr.first,
                                                'octets': len(rxr.octets), 'at': idx})
             rxr.command(op, idx)
@@ -692,12 +693,57 @@ class TxTimeline:
                              'epoch': self.epoch, 's': cur[1], 'e': t, 'wb': False})
         elif self.running and not self.sched and self.ring:
             self.dry.append(self.free)
+        self._new_ring(t, frames)
+
+    def _new_ring(self, t, frames):
+        """After a reset: stopped, a new ring epoch with these frames queued."""
         self.running = False
         self.sched = []
         self.epoch += 1
         self.ring = list(frames)
         self.queue = list(range(len(self.ring)))
         self.free = max(self.free, t)
+
+    def hw_reset(self, t, frames):
+        """rst_ni pulsed at t: like a channel reset, but the frame in flight is
+        cut wherever it is (the checker takes the frames before a reset as a
+        prefix, so its outcome is left open)."""
+        self._commit(t)
+        cur = self.in_flight(t)
+        if cur:
+            self.sched.pop(0)
+            self.out.append({'kind': 'abort', 'payload': self.ring[cur[0]], 'index': cur[0],
+                             'epoch': self.epoch, 's': cur[1], 'e': t, 'wb': False,
+                             'cut': True})
+        self._new_ring(t, frames)
+
+    def line_down(self, t_down, t_up):
+        """The highway's bit clock stops at t_down and the highway is aligned
+        again from t_up. No request comes while it is stopped; the frame in DATA
+        ends like an underrun on its first request after the return (line_ok =
+        0): abort, UNDERRUN with its sent number, the frame counts as sent and
+        is written back. The frames behind it start once line_ok is back.
+        Returns the UNDERRUN event or None."""
+        self._commit(t_down)
+        m = margin_bits(self.cap, frame_at(self.cap, t_down))
+        for i, s, e in self.sched:
+            if abs(s - t_down) < m or abs(e - t_down) < m:
+                raise CaseError('tx channel %d: clock stop near a frame boundary' % self.o['chan'])
+        cur = self.in_flight(t_down)
+        ev = None
+        if cur:
+            self.sched.pop(0)
+            sent = sum(1 for it in self.out if it['epoch'] == self.epoch)
+            self.out.append({'kind': 'abort', 'payload': self.ring[cur[0]], 'index': cur[0],
+                             'epoch': self.epoch, 's': cur[1], 'e': t_down, 'wb': True})
+            ev = (EV_UNDERRUN, 1, self.o['chan'], sent & 0xFF, frame_time(self.cap, t_up))
+        if self.running:
+            self.queue = [i for i, _, _ in self.sched] + self.queue
+            self.sched = []
+            self.running = False
+            self.free = max(self.free, t_up)
+            self.start(t_up)
+        return ev
 
     def finish(self, t_end):
         for i, s, e in self.sched:
@@ -724,6 +770,7 @@ def tx_expect(sc):
         tl.start(tl.cap[sf if sf is not None else min(sc.lead, 4)])
         timelines[c] = tl
     events.extend(tx_underruns(sc, timelines))
+    events.extend(tx_clk_stops(sc, timelines))
     for cmd in sc.cmds:
         if cmd.get('dir') != 'tx':
             continue
@@ -731,6 +778,13 @@ def tx_expect(sc):
         tl = timelines.get(c)
         if tl is None:
             raise CaseError('tx command on channel %d without transmit' % c)
+        if cmd.get('hw'):
+            cmd['frame'] = cmd['at_frame']
+            if cmd['op'] == 'reset':
+                tl.hw_reset(tl.cap[cmd['frame']], cmd['frames_bytes'])
+            else:
+                tl.start(tl.cap[cmd['frame']])
+            continue
         if tl.setup_start and cmd['op'] in ('stop', 'abort', 'reset'):
             raise CaseError('tx %s on channel %d needs tx.start_frame' % (cmd['op'], c))
         if 'at_frame' in cmd:
@@ -774,6 +828,45 @@ def tx_expect(sc):
         for pos in tl.dry:
             events.append((EV_RING_EMPTY, 1, c, 0, frame_time(tl.cap, pos)))
     return timelines, events
+
+
+def restart_gap(sc, intents):
+    """A hardware reset's restart is timed by the program: no receive frame may
+    start between the frame before the reset and the frame after the restart
+    frame, or end in the frames around the restart frame."""
+    for c, its in sorted(intents.items()):
+        cap = sc.rx_cap[c]
+        h = sc.rx_hwy[c]
+        r, s = sc.rst_frame[h], sc.restart_frame[h]
+        for it in its:
+            fs, fe = frame_at(cap, it['start']), frame_at(cap, it['end'])
+            if r - 1 <= fs <= s + 1 or s - 2 <= fe <= s + 1:
+                raise CaseError('rx channel %d: a frame in frames %d..%d, between the reset '
+                                'and the restart' % (c, fs, fe))
+
+
+def tx_clk_stops(sc, timelines):
+    """Transmit channels on a highway whose bit clock stops before frame f
+    (framer clk_stops; architecture, clocks and highway interface): the line is
+    down from f and, with force-hunt from CLK_LOSS, the highway hunts on its
+    return and is aligned from frame f + 2 (pulse at f + 1, good frame). A stop
+    across a hardware reset is left to the reset."""
+    events = []
+    if sc.hw_reset:
+        return events
+    for st in sorted(sc.clk_stops, key=lambda x: x['frame']):
+        for c, tl in sorted(timelines.items()):
+            if sc.tx_hwy.get(c) != st['hwy']:
+                continue
+            if any(cmd['chan'] == c and cmd.get('dir') == 'tx' for cmd in sc.cmds) or \
+                    any(u['chan'] == c for u in sc.underruns):
+                raise CaseError('tx channel %d: clock stop with commands or underruns: not '
+                                'modelled' % c)
+            f = st['frame']
+            ev = tl.line_down(tl.cap[f], tl.cap[min(f + 2, sc.nframes)])
+            if ev:
+                events.append(ev)
+    return events
 
 
 def hold_window(sc, u, tx_plan):
@@ -870,9 +963,9 @@ def tx_underruns(sc, timelines):
     return events
 
 
-def tx_items_lines(tl):
+def tx_items_lines(tl, items=None):
     return ['ABORT' if it['kind'] == 'abort' else bytes(it['payload']).hex()
-            for it in tl.out]
+            for it in (tl.out if items is None else items)]
 
 
 def synth_tx_stream(sc, tl, nbits):
@@ -898,7 +991,14 @@ def synth_tx_stream(sc, tl, nbits):
         else:
             idle_to(s - 8 * mf)
             w.flags(mf)
-        if it['kind'] == 'abort':
+        if it.get('cut'):
+            # rst_ni: the frame's bits stop where the reset finds them
+            body = hdlc.stuff_bytes(bytes(it['payload']) +
+                                    hdlc.fcs_octets(it['payload'], tx['fcs']))[0]
+            w.bits.extend(body[:max(0, min(len(body) - 1, it['e'] - len(w)))])
+            w.ones(8)
+            prev_end_closed = False
+        elif it['kind'] == 'abort':
             k = max(0, min(len(it['payload']), int((it['e'] - len(w)) / 8.2)))
             if 'prefix' in it:
                 k = it['prefix']

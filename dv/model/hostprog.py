@@ -3,8 +3,9 @@
 # event-queue model that fills in expected register reads.
 import math
 
-from cases import CaseError
-from expect import OPS, DIRS, EV_LOA, clk_loss_loa, setup_events, hold_window
+from cases import CaseError, pulse_us, reset_us
+from expect import OPS, DIRS, EV_LOA, EV_CLK_LOSS, EV_TXF_UFL, EV_MAP_SWAPPED, EV_OVERFLOW, \
+    clk_loss_loa, setup_events, hold_window
 
 REG = {'ID': 0x000, 'VERSION': 0x004, 'CAPS': 0x008, 'CTRL': 0x00C, 'STATUS': 0x010,
        'CMD': 0x014, 'MAP_SWAP': 0x018, 'MAP_BUSY': 0x01C, 'HWY_STATUS': 0x020,
@@ -150,6 +151,19 @@ def setup(sc, prog, eq_base, eq_size, rx_plan, tx_plan, tx_timelines, events):
     for c, p in sorted(tx_plan.items()):
         tx_ring_lines(prog, p, 0)
     prog.lines.append('# channel configuration')
+    channel_config(sc, prog, rx_plan, tx_plan)
+    prog.lines.append('# initial map into the shadow copies, then swap')
+    swaps, swap_word = initial_map(sc, prog)
+    prog.w(REG['MAP_SWAP'], swap_word)
+    prog.w(REG['CTRL'], 1)
+    prog.lines.append('# reset and start the channels')
+    cmds = channel_starts(rx_plan, tx_plan, tx_timelines)
+    for op, d, c in cmds:
+        prog.w(REG['CMD'], cmd_word(op, d, c))
+    events.extend(setup_events(sc, swaps, [(OPS[op], DIRS[d], c) for op, d, c in cmds]))
+
+
+def channel_config(sc, prog, rx_plan, tx_plan):
     for c, o in sorted(sc.chans.items()):
         base = CHAN_CFG + 32 * c
         rx, tx = o['rx'], o['tx']
@@ -165,7 +179,11 @@ def setup(sc, prog, eq_base, eq_size, rx_plan, tx_plan, tx_timelines, events):
             prog.w(base + TX_POOL, tx['base'] | tx['units'] << 10 | tx['thresh'] << 22)
             prog.w(base + TX_RING, tx_plan[c]['ring'])
             prog.w(base + TX_RING_SZ, tx_plan[c]['log2'])
-    prog.lines.append('# initial map into the shadow copies, then swap')
+
+
+def initial_map(sc, prog):
+    """Frame 0's map into the shadow copies; returns the swaps and the MAP_SWAP word."""
+    S = sc.S
     swaps = []
     swap_word = 0
     for d, tl, win in (('rx', sc.rx_map, RX_MAP), ('tx', sc.tx_map, TX_MAP)):
@@ -178,19 +196,20 @@ def setup(sc, prog, eq_base, eq_size, rx_plan, tx_plan, tx_timelines, events):
             if used or sc.swap_all:
                 swaps.append((h, DIRS[d]))
                 swap_word |= 1 << (h + 16 * DIRS[d])
-    prog.w(REG['MAP_SWAP'], swap_word)
-    prog.w(REG['CTRL'], 1)
-    prog.lines.append('# reset and start the channels')
+    return swaps, swap_word
+
+
+def channel_starts(rx_plan, tx_plan, tx_timelines, every=False):
+    """Reset and start of every channel, each direction (transmit: those started in the
+    setup, or every one; a start is followed by a kick)."""
     cmds = []
     for c in sorted(rx_plan):
         cmds += [('reset', 'rx', c), ('start', 'rx', c)]
     for c in sorted(tx_plan):
         cmds.append(('reset', 'tx', c))
-        if tx_timelines[c].setup_start:
+        if every or tx_timelines[c].setup_start:
             cmds += [('start', 'tx', c), ('kick', 'tx', c)]
-    for op, d, c in cmds:
-        prog.w(REG['CMD'], cmd_word(op, d, c))
-    events.extend(setup_events(sc, swaps, [(OPS[op], DIRS[d], c) for op, d, c in cmds]))
+    return cmds
 
 
 class Groups:
@@ -254,6 +273,8 @@ def commands(sc, groups, rx_plan, tx_plan, tx_timelines, events):
     epochs = {}
     pending = {}
     for cmd in sc.cmds:
+        if cmd.get('hw'):
+            continue                        # the restart after rst_ni (restart) does these
         c, d, op, f = cmd['chan'], cmd.get('dir', 'rx'), cmd['op'], cmd['frame']
         g = groups.at(sc.chans[c]['hwy'], f)
         if op == 'start' and (c, d) in pending:
@@ -282,6 +303,73 @@ def commands(sc, groups, rx_plan, tx_plan, tx_timelines, events):
         command(g, 'kick', 'rx', c, rf['frame'])
 
 
+def event_hwy(sc, ev):
+    """Highway whose frames an expected event's time counts (None: no highway)."""
+    t, d, c = ev[0], ev[1], ev[2]
+    if t in (EV_LOA, EV_CLK_LOSS, EV_TXF_UFL, EV_MAP_SWAPPED):
+        return c
+    if t == EV_OVERFLOW:
+        return None
+    return (sc.rx_hwy if d == 0 else sc.tx_hwy).get(c, sc.chans[c]['hwy'])
+
+
+def restart(sc, groups, eq_base, eq_size, rx_plan, tx_plan, tx_timelines, events):
+    """rst_ni pulsed in mid-traffic (case key hw_reset), framers running, then the
+    bring-up from scratch: wait INIT_BUSY = 0; event queue; rings; channel
+    configuration; maps and MAP_SWAP, wait MAP_BUSY = 0; reset and start of every
+    channel, each direction; CTRL.ENABLE = 1 (first, after the event queue, with
+    enable_first). Queue, rings and buffers go to the same addresses, so the queue
+    holds only events since the restart: the expected events before the reset are
+    dropped and the bring-up's are added."""
+    hr = sc.hw_reset
+    h0 = hr.get('hwy', 0)
+    prog = Program()
+    prog.lines.append('# rst_ni pulse in mid-traffic, then the bring-up from scratch')
+    prog.lines.append('T %g' % hr.get('offset_us', 40))
+    prog.lines.append('X %g' % hr.get('us', 5))
+    prog.lines.append('P %05x 00000000 00000001' % REG['STATUS'])
+    prog.w(REG['EQ_BASE'], eq_base)
+    prog.w(REG['EQ_SIZE'], eq_size)
+    if hr.get('enable_first'):
+        prog.w(REG['CTRL'], 1)
+    for c, p in sorted(rx_plan.items()):
+        rx_ring_lines(prog, p, sc.chans[c]['rx']['buf_size'], len(p['bufs']) - 1, 0, p['limit'])
+    for c, p in sorted(tx_plan.items()):
+        tx_ring_lines(prog, p, len(p['bufs']) - 1)
+    channel_config(sc, prog, rx_plan, tx_plan)
+    swaps, swap_word = initial_map(sc, prog)
+    prog.w(REG['MAP_SWAP'], swap_word)
+    cfg_lines = list(prog.lines)
+    prog.lines.append('P %05x 00000000 ffffffff' % REG['MAP_BUSY'])
+    cmds = channel_starts(rx_plan, tx_plan, tx_timelines, every=True)
+    for op, d, c in cmds:
+        prog.w(REG['CMD'], cmd_word(op, d, c))
+    if not hr.get('enable_first'):
+        prog.w(REG['CTRL'], 1)
+    groups.at(h0, hr['frame'])['lines'].extend(prog.lines)
+    # time taken: the sweep (2 * H * S cycles), the lines, and for MAP_BUSY one frame
+    # of every highway after its clock runs again
+    t = sc.rst_release_us + 2 * sc.H * sc.S / 80.0 + line_cost(cfg_lines)
+    for st in sc.clk_stops:
+        t0 = pulse_us(sc, st['hwy'], st['frame'] - 1) + 125.0
+        if t0 < sc.rst_assert_us < t0 + st['us']:
+            t = max(t, t0 + st['us'])
+    t += 125.0 + 10.0 + line_cost(prog.lines[len(cfg_lines):])
+    for h in range(sc.H):
+        if t > pulse_us(sc, h, sc.restart_frame[h]):
+            raise CaseError('restart ends at about %.0f us, after frame %d of highway %d'
+                            % (t, sc.restart_frame[h], h))
+    # events: only those of the restart and after it are in the queue
+    keep = []
+    for ev in events:
+        h = event_hwy(sc, ev)
+        if ev[4] >= (min(sc.rst_frame.values()) if h is None else sc.rst_frame[h]) + 2:
+            keep.append(ev)
+    new = setup_events(sc, swaps, [(OPS[op], DIRS[d], c) for op, d, c in cmds])
+    new = [ev[:4] + (sc.restart_frame[event_hwy(sc, ev)] - 0.5,) for ev in new]
+    events[:] = keep + new
+
+
 def build(sc, rx_rings, tx_timelines, events):
     """Program text, plusargs and layout; appends the command, swap and
     setup events the program causes to events."""
@@ -304,23 +392,22 @@ def build(sc, rx_rings, tx_timelines, events):
     for ev in sc.events_extra:
         events.append(tuple(ev[:4]) + (ev[4] if len(ev) > 4 else 0.0,))
     events.extend(clk_loss_loa(events))
+    if sc.hw_reset:
+        restart(sc, groups, eq_base, eq_size, rx_plan, tx_plan, tx_timelines, events)
     evq = EventQueueModel(1 << eq_size, events)
 
-    def pulse_us(h, f):
-        return sc.phase_ns[h] / 1000.0 + 125.0 * f
-
     ordered = sorted(groups.groups.values(),
-                     key=lambda g: (pulse_us(g['h'], g['f']), g['order']))
+                     key=lambda g: (pulse_us(sc, g['h'], g['f']), g['order']))
     # program time as a slow host spends it: the setup has to end within the
     # idle lead-in, and a map change within the frame before its swap
-    now = line_cost(prog.lines)
+    now = line_cost(prog.lines) + (0.0 if sc.reset_us is None else reset_us(sc))
     if not sc.loopback and now > 0.8 * 125.0 * sc.lead:
         raise CaseError('setup takes about %.0f us, more than the lead-in' % now)
     prog.lines.append('# timed actions (frame pulses counted from 0)')
     for g in ordered:
-        now = max(now, pulse_us(g['h'], g['f'])) + (sc.settle_us if g['settle'] else 0)
+        now = max(now, pulse_us(sc, g['h'], g['f'])) + (sc.settle_us if g['settle'] else 0)
         now += line_cost(x for x in g['lines'] if isinstance(x, str))
-        if g['settle'] and now > pulse_us(g['h'], g['f']) + 125.0 * (sc.S - 2) / sc.S:
+        if g['settle'] and now > pulse_us(sc, g['h'], g['f']) + 125.0 * (sc.S - 2) / sc.S:
             raise CaseError('map change on highway %d at frame %d cannot be written in time'
                             % (g['h'], g['f'] + 1))
         prog.lines.append('F %d %d' % (g['h'], g['f']))
@@ -364,6 +451,8 @@ def plusargs(sc, rx_plan, tx_plan, rings, eq_base, eq_size):
         plus.append('+clk_stop%d=%d:%d' % (st['hwy'], st['frame'], st['us']))
     if sc.loopback:
         plus.append('+loopback=1')
+    if sc.reset_us is not None:
+        plus.append('+reset_us=%g' % sc.reset_us)
     plus.append('+drain_us=%d' % sc.drain_us)
     plus.append('+seed=%d' % sc.seed)
     plus.append('+eq_base=%08x' % eq_base)

@@ -141,6 +141,35 @@ def compare_tx_wb(info, out, fails):
                          % (c, want, gi))
 
 
+def reset_frames(info, out, fails):
+    """Per highway: the last frame pulse at or before rst_ni fell and the last
+    at or before it rose (figures rst_assert_ns, rst_release_ns), or None."""
+    figs = read_figures(out)
+    fp = read_pulses(info, out)
+    if 'rst_assert_ns' not in figs or len(fp) != info['H']:
+        fails.append('no reset time in out/figures.txt or no frame pulses')
+        return None
+    frames = {}
+    for h, pulses in fp.items():
+        at = [f for f, t in pulses.items() if t <= figs['rst_assert_ns']]
+        up = [f for f, t in pulses.items() if t <= figs['rst_release_ns']]
+        frames[h] = (max(at, default=0), max(up, default=0))
+    return frames
+
+
+def compare_pre(c, what, exp, got, n_got, least, compare, fails):
+    """Frames before a hardware reset: the n_got frames got are a prefix of exp,
+    compared by compare, and at least least of them."""
+    sub = []
+    if n_got > len(exp):
+        sub.append('channel %d: %d %s frames, at most %d expected' % (c, n_got, what, len(exp)))
+    else:
+        compare(c, exp[:n_got], got, sub)
+    if n_got < least:
+        sub.append('channel %d: %d %s frames, at least %d expected' % (c, n_got, what, least))
+    fails.extend('before the reset: ' + f for f in sub)
+
+
 def parse_events(lines):
     out = []
     for line in lines or []:
@@ -176,21 +205,40 @@ def compare_events(exp, got, ignore, fails):
             fails.append('%s event %d: expected info %04x got %04x' % (what, k, e[k], g[k]))
 
 
-def latency(info, out):
-    """Closing flag (model: frame and line bit) to the acknowledge of its
-    status write (harness: out/status_wr.txt), with frame pulse times from
-    out/fp_hwy<h>.txt. Pairs the n-th expected frame of a channel with its
-    n-th receive status write."""
-    S = info['S']
+def read_pulses(info, out):
+    """{h: {frame: time ns}} from out/fp_hwy<h>.txt."""
     fp = {}
     for h in range(info['H']):
         rows = read_lines(os.path.join(out, 'fp_hwy%d.txt' % h))
         if rows:
             fp[h] = dict((int(r.split()[0]), float(r.split()[1])) for r in rows)
+    return fp
+
+
+def read_figures(out):
+    figs = {}
+    for line in read_lines(os.path.join(out, 'figures.txt')) or []:
+        p = line.split()
+        if len(p) >= 2:
+            try:
+                figs[p[0]] = float(p[1])
+            except ValueError:
+                pass
+    return figs
+
+
+def latency(info, out):
+    """Closing flag (model: frame and line bit) to the acknowledge of its
+    status write (harness: out/status_wr.txt), with frame pulse times from
+    out/fp_hwy<h>.txt. Pairs the n-th expected frame of a channel with its
+    n-th receive status write (after a hardware reset: since its release)."""
+    S = info['S']
+    fp = read_pulses(info, out)
+    since = read_figures(out).get('rst_release_ns', 0.0) if 'hw_reset' in info else 0.0
     wr = {}
     for r in read_lines(os.path.join(out, 'status_wr.txt')) or []:
         p = r.split()
-        if p[1] == 'r':
+        if p[1] == 'r' and float(p[0]) >= since:
             wr.setdefault(int(p[2]), []).append(float(p[0]))
     if not fp or not wr:
         return None
@@ -211,14 +259,7 @@ def latency(info, out):
 def check_figures(info, out, fails):
     targets = info['targets']
     lines = read_lines(os.path.join(out, 'figures.txt'))
-    figs = {}
-    for line in lines or []:
-        p = line.split()
-        if len(p) >= 2:
-            try:
-                figs[p[0]] = float(p[1])
-            except ValueError:
-                pass
+    figs = read_figures(out)
     for key in ('tb_errors', 'prog_errors'):
         if figs.get(key, 0):
             fails.append('harness reported %d errors (%s)' % (figs[key], key))
@@ -255,10 +296,16 @@ def check(case, rundir, write_decoded=True, parts=('rx', 'tx', 'events', 'figure
     fails = []
     with open(os.path.join(exp, 'check.json')) as fh:
         info = json.load(fh)
+    hw = info.get('hw_reset')
     for c in info['rx_chans'] if 'rx' in parts else []:
         e = parse_rx(read_lines(os.path.join(exp, 'rx_ch%d.txt' % c)))
         g = parse_rx(read_lines(os.path.join(out, 'rx_ch%d.txt' % c)) or [])
         compare_rx(c, e, g, fails)
+        if hw:
+            e = parse_rx(read_lines(os.path.join(exp, 'pre_rx_ch%d.txt' % c)))
+            g = [x for x in parse_rx(read_lines(os.path.join(out, 'pre_rx_ch%d.txt' % c)))
+                 if x['status'] != 0]
+            compare_pre(c, 'receive', e, g, len(g), hw['pre_rx_min'][str(c)], compare_rx, fails)
     tx_chans = {int(c): v for c, v in info['tx_chans'].items()}
     if tx_chans and 'tx' in parts:
         tl = MapTimeline(info['H'], info['S'])
@@ -272,13 +319,31 @@ def check(case, rundir, write_decoded=True, parts=('rx', 'tx', 'events', 'figure
                 lines[h] = read_hex(path)
         hwy_of = tl.chan_hwy()
         streams = demap(tl, lines, set(tx_chans))
+        at_reset = reset_frames(info, out, fails) if hw else None
+        if at_reset:
+            cap = tl.capacity(max(len(x) // info['S'] for x in lines.values()))
         for c, cfg in sorted(tx_chans.items()):
             e = read_lines(os.path.join(exp, 'tx_ch%d.txt' % c))
             if c in hwy_of and hwy_of[c] not in lines:
                 if e:
                     fails.append('channel %d: no captured line for highway %d' % (c, hwy_of[c]))
                 continue
-            got = tx_decode(streams.get(c, []), cfg['fcs'], cfg['min_flags'])
+            bits = streams.get(c, [])
+            if at_reset and c in cap:
+                # before the frame holding the reset; from two frames after its release
+                # (the highway hunts again), when the line is idle until the restart
+                r, up = at_reset[hwy_of[c]]
+                pre = bits[:cap[c][r]]
+                bits = bits[cap[c][min(up + 2, len(cap[c]) - 1)]:]
+                got = tx_decode(pre, cfg['fcs'], cfg['min_flags'])
+                if write_decoded:
+                    with open(os.path.join(out, 'pre_tx_ch%d.txt' % c), 'w') as fh:
+                        fh.write('# decoded from the captured line before the reset\n')
+                        fh.write(''.join(x + '\n' for x in got))
+                compare_pre(c, 'transmit', read_lines(os.path.join(exp, 'pre_tx_ch%d.txt' % c)),
+                            got, sum(1 for x in got if not x.startswith('ERROR')),
+                            hw['pre_tx_min'][str(c)], compare_tx, fails)
+            got = tx_decode(bits, cfg['fcs'], cfg['min_flags'])
             if write_decoded:
                 with open(os.path.join(out, 'tx_ch%d.txt' % c), 'w') as fh:
                     fh.write('# decoded from the captured transmit line\n')

@@ -40,6 +40,8 @@ def model(name, config):
                 if a <= fs <= b or a <= fe <= b:
                     raise cases.CaseError('channel %d: frame boundary near the not-aligned '
                                           'frames %d..%d' % (c, a, b))
+    if sc.hw_reset:
+        expect.restart_gap(sc, intents)
     rx_cmds = expect.resolve_rx_cmds(sc, intents)
     cuts = {}
     decoded, streams = expect.decode_rx(sc, line, rx_cmds, cuts=cuts)
@@ -88,8 +90,10 @@ def write(g, outdir):
         tx_chans[c] = {'fcs': tl.tx['fcs'], 'min_flags': tl.mf}
         with open(os.path.join(exp, 'tx_ch%d.txt' % c), 'w') as fh:
             fh.write('# transmit frames of channel %d, payload without FCS\n' % c)
-            for line in expect.tx_items_lines(tl):
+            for line in expect.tx_items_lines(tl, post_items(g, tl)):
                 fh.write(line + '\n')
+    if sc.hw_reset:
+        hw = write_pre_reset(g, exp)
     with open(os.path.join(exp, 'events.txt'), 'w') as fh:
         fh.write('# expected events: type dir chan info\n')
         for ev in sorted(g.events, key=lambda e: (expect.event_key(e), e[4])):
@@ -101,11 +105,14 @@ def write(g, outdir):
                                 for f0, tab in vers]
                        for h, vers in sc.tx_map.versions.items()},
             'rx_close': {} if sc.loopback else {
-                str(c): [list(expect.line_position(sc, c, e['end'])) for es in epochs for e in es]
+                str(c): [list(expect.line_position(sc, c, e['end']))
+                         for es in (epochs[-1:] if sc.hw_reset else epochs) for e in es]
                 for c, epochs in sorted(g.rings.items())},
             'rx_hwy': {str(c): h for c, h in sc.rx_hwy.items()},
             'events': sc.events_mode, 'events_ignore': [list(x) for x in sc.events_ignore],
             'targets': targets(g)}
+    if sc.hw_reset:
+        info['hw_reset'] = hw
     if sc.underruns:
         # transmit write-backs (out/status_wr.txt 't' lines): every frame sent or
         # aborted by underrun returns its descriptor, in ring order, OWN = 0 and
@@ -119,6 +126,45 @@ def write(g, outdir):
             for c, tl in sorted(g.timelines.items()) if any('prefix' in it for it in tl.out)}
     with open(os.path.join(exp, 'check.json'), 'w') as fh:
         json.dump(info, fh)
+
+
+def post_items(g, tl):
+    """Transmit items the exact check covers: after a hardware reset, those
+    of the rings set up by the restart."""
+    if not g.sc.hw_reset:
+        return tl.out
+    return [it for it in tl.out if it['epoch'] == tl.epoch]
+
+
+def write_pre_reset(g, exp):
+    """What the documents promise of the frames before rst_ni: a receive
+    descriptor returned before the reset carries its whole frame (status after
+    data), and returned descriptors come in ring order, so the receive ring as
+    it stands at the reset (out/pre_rx_ch<c>.txt) is a prefix of
+    expect/pre_rx_ch<c>.txt, with at least the frames closed four frames
+    (twice the latency target) before the reset. A frame on the transmit line
+    before the reset is one of the ring's, in order: the line up to the frame
+    holding the reset decodes to a prefix of expect/pre_tx_ch<c>.txt, with no
+    error, and at least the frames the model ends eight frames before it."""
+    sc = g.sc
+    hw = {'pre_rx_min': {}, 'pre_tx_min': {}}
+    for c, epochs in sorted(g.rings.items()):
+        cap = sc.rx_cap[c]
+        r = sc.rst_frame[sc.rx_hwy[c]]
+        with open(os.path.join(exp, 'pre_rx_ch%d.txt' % c), 'w') as fh:
+            fh.write('# receive ring of channel %d before the reset: a prefix of these\n' % c)
+            for e in epochs[-2]:
+                fh.write(rx_line_text(e) + '\n')
+        hw['pre_rx_min'][str(c)] = sum(1 for e in epochs[-2] if e['end'] < cap[r - 4])
+    for c, tl in sorted(g.timelines.items()):
+        r = sc.rst_frame[sc.tx_hwy[c]]
+        pre = [it for it in tl.out if it['epoch'] < tl.epoch and not it.get('cut')]
+        with open(os.path.join(exp, 'pre_tx_ch%d.txt' % c), 'w') as fh:
+            fh.write('# transmit frames of channel %d before the reset: a prefix of these\n' % c)
+            for line in expect.tx_items_lines(tl, pre):
+                fh.write(line + '\n')
+        hw['pre_tx_min'][str(c)] = sum(1 for it in pre if it['e'] < tl.cap[max(0, r - 8)])
+    return hw
 
 
 def targets(g):

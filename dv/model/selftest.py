@@ -463,6 +463,79 @@ def tx_underrun_expectation():
 
 
 @test
+def tx_clk_stop_expectation():
+    # highway 1's clock stops before frame 30: the transmit frame in DATA on each of
+    # its channels aborts with one UNDERRUN (its sent number) and is written back; the
+    # frames behind it leave after the realignment (frame 32); highway 0 is untouched;
+    # a stop near a frame boundary is refused
+    for config in ('minimal', 'linecard'):
+        g = mdh_model.model('clk_stop_traffic', config)
+        kinds = {c: [it['kind'] for it in g.timelines[c].out] for c in (2, 3)}
+        assert kinds == {2: ['abort', 'frame', 'frame', 'frame'],
+                         3: ['frame', 'abort', 'frame', 'frame']}, kinds
+        und = sorted(ev[:4] for ev in g.events if ev[0] == expect.EV_UNDERRUN)
+        assert und == [(expect.EV_UNDERRUN, 1, 2, 0), (expect.EV_UNDERRUN, 1, 3, 1)], und
+        for c in (2, 3):
+            tl = g.timelines[c]
+            assert all(it['wb'] for it in tl.out)
+            cut = kinds[c].index('abort')
+            assert all(it['s'] >= tl.cap[32] for it in tl.out[cut + 1:])
+        assert not any(it['kind'] == 'abort' for c, tl in g.timelines.items()
+                       if g.sc.tx_hwy[c] != 1 for it in tl.out)
+    bad = cases.load_raw('clk_stop_traffic')
+    bad['framer']['clk_stops'][0]['frame'] = 23        # channel 3: a frame ends there
+    try:
+        expect.tx_expect(cases.expand('clk_stop_traffic', 'minimal', bad))
+    except cases.CaseError:
+        return
+    raise AssertionError('clock stop at a frame boundary not refused')
+
+
+@test
+def hw_reset_prefix_before_and_exact_after():
+    # rst_ni in mid-traffic: the receive ring at the reset and the transmit line
+    # before it are prefixes (at least the frames well before the reset), everything
+    # after the restart is exact, and the queue holds only the restart's events
+    tmp = tempfile.mkdtemp(prefix='mdh_selftest_')
+    try:
+        g = mdh_model.generate('reset_pulse', 'minimal', tmp)
+        sc = g.sc
+        assert all(len(ep) == 2 for ep in g.rings.values())
+        assert min(ev[4] for ev in g.events) > max(sc.rst_frame.values()) + 1
+        emulate(g, tmp)
+        assert mdh_check.check(sc.name, tmp)[0]
+        info = json.load(open(os.path.join(tmp, 'expect', 'check.json')))
+        out = os.path.join(tmp, 'out')
+        c = max(g.rings, key=lambda k: info['hw_reset']['pre_rx_min'][str(k)])
+        least = info['hw_reset']['pre_rx_min'][str(c)]
+        assert least >= 2
+        path = os.path.join(out, 'pre_rx_ch%d.txt' % c)
+        keep = open(path).read().splitlines(True)
+        for n, ok in ((least, True), (least - 1, False)):
+            open(path, 'w').write(''.join(keep[:n]))
+            assert mdh_check.check(sc.name, tmp, write_decoded=False, parts=('rx',))[0] == ok, n
+        p = keep[0].split()
+        open(path, 'w').write('%s %s %s%02x\n' % (p[0], p[1], p[2][:-2], int(p[2][-2:], 16) ^ 1)
+                              + ''.join(keep[1:]))
+        assert not mdh_check.check(sc.name, tmp, write_decoded=False, parts=('rx',))[0]
+        open(path, 'w').write(''.join(keep))
+        # a frame's bit flipped after the restart
+        lines, streams = emulate(g, tmp)
+        c, tl = sorted(g.timelines.items())[0]
+        it = [x for x in tl.out if x['epoch'] == 1][0]
+        bits = list(streams[c])
+        bits[(it['s'] + it['e']) // 2] ^= 1
+        h = sc.tx_hwy[c]
+        st = dict(streams)
+        st[c] = bits
+        bad = map_lines(sc.tx_map, st, len(lines[h]) // sc.S, hwys=[h])
+        write_hex(os.path.join(out, 'txline_hwy%d.hex' % h), bad[h])
+        assert not mdh_check.check(sc.name, tmp, write_decoded=False, parts=('tx',))[0]
+    finally:
+        shutil.rmtree(tmp, ignore_errors=True)
+
+
+@test
 def tx_decoder_flags_and_errors():
     w = hdlc.LineWriter()
     w.ones(20)
@@ -515,21 +588,35 @@ def emulate(g, rundir, extra_frames=16):
         fh.write('busy_pct 20\noverrun 0\nunderrun %d\nlost 0\ntx_ufl 0\ntb_errors 0\n'
                  % sum(1 for ev in g.events if ev[0] == expect.EV_UNDERRUN))
         fh.write('holds_fired %d\n' % len(sc.underruns))
+        if sc.hw_reset:
+            fh.write('rst_assert_ns %.1f\nrst_release_ns %.1f\n'
+                     % (1000 * sc.rst_assert_us, 1000 * sc.rst_release_us))
     # frame pulses and status writes: every status 10 us after its closing flag
     bit = 125000.0 / (8 * sc.S)
     for h in range(sc.H):
         with open(os.path.join(out, 'fp_hwy%d.txt' % h), 'w') as fh:
             fh.write('# frame pulse times, bit period %.3f ns\n' % bit)
             for f in range(sc.nframes + extra_frames):
-                fh.write('%d %.1f\n' % (f, sc.phase_ns[h] + 125000.0 * f))
+                fh.write('%d %.1f\n' % (f, 1000 * cases.pulse_us(sc, h, f)))
     rows = []
+    pre_rx = {}
     for c, epochs in g.rings.items():
         h = sc.rx_hwy[c]
-        for es in epochs:
+        for n, es in enumerate(epochs):
             for e in es:
                 f, p = expect.line_position(sc, c, e['end'])
-                t = sc.phase_ns[h] + 125000.0 * f + p * bit + 10000.0
+                t = 1000 * cases.pulse_us(sc, h, f) + p * bit + 10000.0
+                if sc.hw_reset and n == len(epochs) - 2:
+                    # before the reset, returned only if written before it
+                    if t >= 1000 * sc.rst_assert_us:
+                        continue
+                    pre_rx.setdefault(c, []).append(e)
                 rows.append((t, c, e['index'], e['status']))
+    if sc.hw_reset:
+        for c in g.rings:
+            with open(os.path.join(out, 'pre_rx_ch%d.txt' % c), 'w') as fh:
+                for e in pre_rx.get(c, []):
+                    fh.write('%d %08x %s\n' % (e['index'], e['status'], e['data'].hex()))
     with open(os.path.join(out, 'status_wr.txt'), 'w') as fh:
         for t, c, i, w in sorted(rows):
             fh.write('%.1f r %d %d %08x\n' % (t, c, i, w))
@@ -571,13 +658,13 @@ def check_program(g):
             continue
         p = line.split()
         op = p[0]
-        assert op in ('W', 'WE', 'R', 'M', 'F', 'T', 'Q', 'E'), line
+        assert op in ('W', 'WE', 'R', 'M', 'F', 'T', 'Q', 'E', 'P', 'X'), line
         if op == 'M':
             a, v = int(p[1], 16), int(p[2], 16)
             assert a % 4 == 0 and a < hostprog.MEM_LIMIT, line
             mem[a] = v
-        elif op == 'WE':
-            continue                                  # meant to be refused
+        elif op in ('WE', 'P', 'X'):
+            continue                                  # refused writes, polls, rst_ni
         elif op in ('W', 'R'):
             a, v = int(p[1], 16), int(p[2], 16)
             assert a < 1 << 20 and a % 4 == 0, line
@@ -612,9 +699,11 @@ def check_program(g):
             # transmit rings as preloaded before the first timed action
             if not tx_seen:
                 tx_seen = dict(mem)
-    # every command written has its CMD_DONE expected, in order
+    # every command written has its CMD_DONE expected, in order (after a hardware
+    # reset: the commands since, the queue holds only their events)
     cmds = {}
-    for line in g.prog:
+    after = [i for i, line in enumerate(g.prog) if line.startswith('X ')]
+    for line in g.prog[after[-1]:] if after else g.prog:
         p = line.split()
         if p[0] == 'W' and int(p[1], 16) == hostprog.REG['CMD']:
             v = int(p[2], 16)
@@ -739,7 +828,8 @@ def case_test(args):
             import json
             info = json.load(open(os.path.join(tmp, 'expect', 'check.json')))
             lat = mdh_check.latency(info, os.path.join(tmp, 'out'))
-            n = sum(len(es) for ep in g.rings.values() for es in ep)
+            n = sum(len(es) for ep in g.rings.values()
+                    for es in (ep[-1:] if g.sc.hw_reset else ep))
             assert lat and abs(lat[0] - 10.0) < 0.01 and lat[1] == n, 'latency %s' % (lat,)
         planted_errors(g, tmp, lines, streams)
         return None, time.time() - t0
