@@ -128,6 +128,43 @@ Conventions of the model where the plan leaves a choice:
   also checks every transmit write-back (``status_wr.txt`` ``t`` lines: ring
   indices in order, byte 3 = 0), the aborted frame's octets, and the figures
   ``underrun`` and ``holds_fired`` equal to the model's counts.
+- Bit clock stopped before frame f (``clk_stops``): the highway is down from f
+  and aligned again from f + 2 (CLK_LOSS forces the hunt; pulse at f + 1, good
+  frame). On its transmit channels the frame in DATA ends like an underrun on
+  the first request after the return (abort on the line, UNDERRUN with its sent
+  number, written back and FRAME_DONE); the frames behind it leave after the
+  realignment. ``CaseError`` if a transmit frame starts or ends within two
+  frames of the stop, or the channel has commands or underruns. The receive
+  side, CLK_LOSS (1 then 0) and the LOA of the realignment are given by the
+  case (``rx_substitute``, ``events_extra``), as in ``fp_faults``.
+- Framer start (``framer.start_us``, per highway): the first bit-clock edge
+  that many microseconds after ``rst_ni`` rises (negative: before), with
+  ``reset_us`` the power-on reset length (default 2).
+- ``rst_ni`` in mid-traffic (case key ``hw_reset``): after pulse ``frame`` of
+  highway ``hwy`` and ``offset_us``, ``rst_ni`` is low for ``us`` (program line
+  ``X``) while the framers run; the program then brings the block up from
+  scratch as software does: ``STATUS.INIT_BUSY`` = 0 (``P``), the event queue,
+  rings, channel configuration, maps and ``MAP_SWAP``, ``MAP_BUSY`` = 0
+  (``P``), reset and start of every channel in each direction (transmit with a
+  kick), ``CTRL.ENABLE`` = 1 (``enable_first``: right after the event queue).
+  Queue, rings and buffers go to the same addresses, the rings rewritten; the
+  transmit rings after the restart hold the frames of ``hw_reset.tx`` (a gen).
+  Receive frames may not start between the frame before the reset and the frame
+  after ``restart_frame``, nor end around ``restart_frame`` (``CaseError``), so
+  the restart may fall anywhere in between; the program must end by then.
+  Checked after the restart, exactly: every receive ring, every transmit frame
+  on the line from two frames after ``rst_ni`` rose, and the events, which are
+  the bring-up's (LOA 0 per highway, MAP_SWAPPED, CMD_DONE) and those of the
+  later frames only, since the queue starts again. Checked before the reset,
+  what the documents promise: a receive descriptor returned before the reset
+  carries its whole frame and descriptors return in ring order, so the ring as
+  the harness finds it when ``rst_ni`` falls (``out/pre_rx_ch<c>.txt``) is a
+  prefix of the frames closed by the end of the reset's frame, each exact, with
+  at least those closed four frames (twice the latency target) before it; the
+  transmit line up to the frame holding the reset decodes, with no error, to a
+  prefix of the ring's frames, with at least those the model ends eight frames
+  before it. Buffers, descriptors and events written before the reset are not
+  checked otherwise, nor the frame the reset cuts in either direction.
 - The check fails on a non-zero ``tb_errors`` in ``figures.txt``. It computes
   ``lat_max_us`` and ``lat_frames`` itself from ``check.json``'s ``rx_close``
   (frame and line bit of each closing flag, in status-write order),
@@ -145,7 +182,9 @@ Key                   Meaning
 ``frames``            ``lead`` (idle, setup), ``traffic``, ``tail``, in frames
 ``host``              ``stall``, ``ack_min``, ``ack_max``
 ``drain_us``          drain after ``E`` (default 2,000)
+``reset_us``          power-on ``rst_ni`` low time (default 2)
 ``framer``            ``ppm``, ``phase_ns`` (value, per highway or ``random``),
+                      ``start_us`` (per highway or one value; replaces the phase),
                       ``loopback``, ``faults`` [{hwy, frame, kind}],
                       ``clk_stops`` [{hwy, frame, us}]
 ``map``               ``style``: channels only, ``random``, ``even``,
@@ -185,6 +224,8 @@ receive frame         ``len``, ``payload``, ``flags`` before it, ``share_zero``,
 ``swap_all``          initial swap of highways without channels too (default)
 ``map_busy_probe``    a refused (``WE``) shadow write after the first swap
 ``targets``           figures to check: {key: "<40", ...}
+``hw_reset``          {hwy, frame, offset_us, us, restart_frame, enable_first, tx}:
+                      ``rst_ni`` pulse in mid-traffic and the bring-up after it
 ====================  ============================================================
 
 Bus-functional model  s (``dv/bfm``)
@@ -297,6 +338,9 @@ directory ``build/<config>/<case>/``.
    - ``F <h> <n>``: wait until highway h has sent frame pulse number n;
    - ``T <us>``: wait the given microseconds;
    - ``Q <n>``: wait until n events have been written to the event queue;
+   - ``P <addr> <data> <mask>``: register read, repeated every microsecond
+     until it matches under mask (an error after 5 ms);
+   - ``X <us>``: ``rst_ni`` low for the given microseconds (framers running);
    - ``E``: end of program (the harness then drains for ``drain_us`` and
      dumps).
 
@@ -358,11 +402,16 @@ harness has no define of its own::
   ``--no-assert`` nor the assertion-off define.
 - ``tb_mdh_top`` is the only top, so the bind statements of the checker list
   must stand at file scope.
-- Random initial state (reset tests): build with ``--x-initial unique`` and
-  run with ``+verilator+rand+reset+2 +verilator+seed+<n>``.
+- Random initial state: build with ``--x-initial unique`` (Verilator's
+  default) and run with ``+verilator+rand+reset+2 +verilator+seed+<n>``.
+  ``dv/regress.py`` runs every test this way: a top-level case with n a
+  CRC-32 of configuration and case name, a unit test with its own seed;
+  ``--zero-init`` runs from zeroed state instead.
 
-Sequence: 80 MHz clock; ``rst_ni`` low for 2 us; settings; ``prog.txt``;
-drain; dump; ``$finish``. After the dump the simulator exits non-zero on any
+Sequence: 80 MHz clock; ``rst_ni`` falls at 1 ns (the edge stands for the
+power-up level that clears the asynchronously reset flops) and rises after
+``reset_us`` (2 us) at a falling clock edge; settings; ``prog.txt``; drain;
+dump; ``$finish``. After the dump the simulator exits non-zero on any
 harness or model error, for example ERR where ACK was expected or a read
 mismatch. Each ``ERROR`` line names its program line.
 
@@ -371,7 +420,7 @@ plusarg given again on the command line replaces a single-valued setting and
 adds to a repeatable one (the command line shows only the first of each).
 Defaults: ``stall`` 0, ``ack_min`` = ``ack_max`` = 1, ppm and phase 0,
 ``drain_us`` 500, ``seed`` 1, ``eq_size`` 4; no event queue and no ring unless
-given. Three plusargs are added to the documented set:
+given. Four plusargs are added to the documented set:
 
 ==========================  ================================================================
 Plusarg                     Meaning
@@ -382,6 +431,7 @@ Plusarg                     Meaning
                             + 10 ms
 ``+hold=<lo>:<hi>:<n>``     the first read of a word in [lo, hi) (byte addresses, hex) is
                             answered n core cycles late (repeatable)
+``+reset_us=<n>``           power-on reset length (default 2)
 ==========================  ================================================================
 
 Program lines:
@@ -393,6 +443,10 @@ Program lines:
   frame n. Frames count from 0, the first frame of ``stim/hwy<h>.hex``, and
   count whether or not a pulse was sent.
 - ``Q n`` counts event writes acknowledged since the start of the run.
+- ``X us`` asserts ``rst_ni`` at a falling clock edge after the writes in
+  flight are answered, writes ``out/pre_rx_ch<c>.txt`` (the receive rings as
+  they stand, format of ``rx_ch<c>.txt``), and releases it at a falling edge.
+  The memory drops the answers it owes.
 - A ``W`` to ``EQ_BASE`` or ``EQ_SIZE`` moves the harness's view of the event
   queue, as it moves the block's.
 
@@ -444,7 +498,8 @@ Key                    Definition
 
 Extra keys: ``offered_beats``, ``stalled_beats``, ``status_writes``,
 ``events_written``, ``cycles_total`` (since reset), ``bus_errors`` (ERR
-answers), ``holds_fired`` (held reads that fired), ``tb_errors``.
+answers), ``holds_fired`` (held reads that fired), ``resets`` (``X`` lines),
+``rst_assert_ns`` and ``rst_release_ns`` (the last ``X``), ``tb_errors``.
 
 Latency. The model knows each receive frame's closing flag: frame f of highway
 h and the line bit p (0 .. 8 * ``NumSlots`` - 1) of the flag's last bit. The
@@ -517,7 +572,19 @@ Test                        What it shows                                       
                             recovery; a stopped bit clock (CLK_LOSS, frames aborted)
 ``evq``                     queue full, OVERFLOW event with count, coalescing by count      events
                             and by time
-``reset_traffic``           reset in mid-traffic from random state, then normal traffic     reset
+``reset_traffic``           every channel reset in both directions in mid-traffic, then     reset
+                            normal traffic
+``powerup_early_late``      highway bit clocks starting 35 us before ``rst_ni`` rises,      clock order at power-up
+``powerup_late_release``    as it rises or up to 2 ms after, per highway; every frame
+``powerup_release_early``   exact
+``clk_stop_traffic``        a bit clock stopped 625 us in mid-frame of both directions:     clock loss
+                            CLK_LOSS, LOA, cut frames aborted (transmit: UNDERRUN), later
+                            frames and the other highways exact
+``reset_pulse``             ``rst_ni`` pulsed in mid-traffic, framers running, then the     reset, bring-up
+                            bring-up from scratch: everything after it exact, the frames
+                            before it a prefix
+``reset_pulse_en_first``    the same, enabling first
+``reset_pulse_clk_stop``    the same, a highway clock stopped across the pulse
 ``random_<seed>``           random maps, settings and frames on fixed seeds                 regression
 ``fullload`` (line-card)    2,048 slots, back-to-back 32..1,500 octets, 20 ms, stall        targets
                             0.5, 100 map changes; the 464-channel map of the sizing rule
