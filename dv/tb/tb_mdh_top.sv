@@ -111,6 +111,7 @@ module tb_mdh_top;
   longint unsigned ev_slots = 0;  // answered event writes since EQ_BASE/EQ_SIZE were set
   longint unsigned ev_err_slots = 0;  // of those, answered ERR (holes)
   realtime last_status[logic [31:2]];  // acknowledge of the last receive status per descriptor
+  realtime prev_status[logic [31:2]];  // the one before it
   bit evq_read = 1'b0;  // the event-queue registers below were read after the drain
   logic [31:0] eq_prod_rd = '0;
   logic [31:0] eq_lost_rd = '0;
@@ -506,6 +507,8 @@ module tb_mdh_top;
           if (ring_ranges[i].dir == 0) begin
             status_writes++;
             if (mon_dat[20]) overrun_cnt++;
+            prev_status[mon_adr[31:2]] = last_status.exists(mon_adr[31:2]) ?
+                last_status[mon_adr[31:2]] : 0.0;
             last_status[mon_adr[31:2]] = $realtime;
           end
         end
@@ -548,6 +551,8 @@ module tb_mdh_top;
         buf_adr = u_mem.peek(wbm_adr - 32'd4);
         words   = (int'(wbm_dat_w[13:0]) + 3) / 4;
         since   = last_status.exists(wbm_adr[31:2]) ? last_status[wbm_adr[31:2]] : 0.0;
+        // answered in its accepting clock, the monitor may already have taken this status
+        if (since == $realtime) since = prev_status[wbm_adr[31:2]];
         for (int unsigned k = 0; k < words; k++) begin
           logic [31:2] w;
           w = buf_adr[31:2] + 30'(k);
