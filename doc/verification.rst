@@ -113,13 +113,15 @@ Conventions of the model where the plan leaves a choice:
 - Command sequences (plan of changes, part D): a command waits until the
   earlier ones of its channel and direction have posted CMD_DONE, except a
   receive abort and any reset, which start at once; a reset ends the pending
-  ones. The receive decoder applies the commands behind a pending stop just
-  after its frame end (in the timing variant one line frame later), a transmit
-  command behind a pending stop at the end of the frame in flight. CMD_DONE
-  carries ``INFO`` = OP | RESULT << 4: 1 for a command a later reset finds
-  pending (a stop waiting for its frame end, or a command behind it), either
-  value for a command the reset follows in the same program group, 0
-  otherwise. With ``cmd_order`` the check takes CMD_DONE in command order.
+  ones, an abort a pending stop and what it holds (then cuts the stop's
+  frame); a kick acts at once. The receive decoder applies the commands behind
+  a pending stop just after its frame end (in the timing variant one line frame
+  later), a transmit command behind a pending stop at the end of the frame in
+  flight. CMD_DONE carries ``INFO`` = OP | RESULT << 4: 1 for a command a later
+  reset finds pending, or a stop (or a command behind it) a later abort finds
+  pending, either value for a command the ending one follows in the same
+  program group, 0 otherwise (a kick always 0). With ``cmd_order`` the check
+  takes CMD_DONE in command order, a kick's by count (posted outside the order).
 - Where the documents leave the outcome open, ``expect/events.txt`` lists the
   values allowed as ``a/b``, and ``-`` for an event that may be missing
   (``optional_events``): the FRAME_DONE of a frame an abort closes right before

@@ -149,17 +149,31 @@ def after_prev(sc, cmd):
     return prev['frame'] + cmd['after_prev']
 
 
+def cmd_ender(seq, j):
+    """The later command that may end command j of seq, or None: a reset ends any
+    command it finds pending; an abort a stop, and what a stop held (the model gives
+    those no completion)."""
+    x = seq[j]
+    return next((y for y in seq[j + 1:] if y['op'] == 'reset' or y['op'] == 'abort' and
+                 (x['op'] == 'stop' or x['done'] is None)), None)
+
+
 def cmd_results(seq):
     """RESULT of each command of one channel and direction, in write order
-    (plan D2): 1 when a later reset finds it pending, 0 when it was done;
-    both when the reset is written right behind it (the same program group)
-    and it may just have completed. seq: dicts with op, f (frame of the
-    program group) and done (frame of its completion, None: never before the
-    reset). A reset that lands near an earlier command's completion raises."""
+    (plan D3, D5): 1 when a later reset (for a stop and what it held, also a
+    later abort) finds it pending, 0 when it was done; both when that command
+    is written right behind it (the same program group) and it may just have
+    completed. seq: dicts with op, f (frame of the program group) and done
+    (frame of its completion, None: ended first). A reset or abort that lands
+    near an earlier command's completion raises. A kick acts and posts its
+    CMD_DONE at once, RESULT 0 (plan, clarification to D1)."""
     out = []
     for j, x in enumerate(seq):
-        r = next((y for y in seq[j + 1:] if y['op'] == 'reset'), None)
+        if x['op'] == 'kick':
+            out.append(0)
+            continue
         done = x['done']
+        r = cmd_ender(seq, j)
         if r is None:
             if done is None:
                 raise CaseError('a command that never completes')
@@ -173,8 +187,8 @@ def cmd_results(seq):
         elif done <= r['f'] - 0.25:
             out.append(0)
         else:
-            raise CaseError('a reset at frame %d lands near the completion of an earlier %s'
-                            % (r['f'], x['op']))
+            raise CaseError('a %s at frame %d lands near the completion of an earlier %s'
+                            % (r['op'], r['f'], x['op']))
     return out
 
 
@@ -183,10 +197,10 @@ class RxCommands:
     executor runs them (plan D1): a command starts when every earlier one of
     the channel has posted CMD_DONE, except abort and reset, which start at
     once. A stop is pending from its token to the frame end it waits for;
-    the commands behind it apply `delay` bits after that. An abort completes
-    a pending stop; a reset ends it and those behind it. With record, each
-    command gets rx_done (stream index of its completion, None if a reset
-    ended it)."""
+    the commands behind it apply `delay` bits after that. An abort or a reset
+    ends a pending stop and those behind it (plan D3). With record, each
+    command gets rx_done (stream index of its completion, None if a later
+    abort or reset ended it)."""
 
     def __init__(self, bits, pooled, delay, record, margin):
         self.bits = bits
@@ -252,6 +266,24 @@ class RxCommands:
                     break
                 self._apply(op, cmd, self.at)
 
+    def _end_pending(self, idx):
+        """A reset or abort at idx ends the pending stop and the commands behind it. A stop
+        that would end within the margin may beat it: they then get that completion, which
+        is returned (else None)."""
+        end = None
+        if self.record and (self.stop_cmd is not None or self.waiting):
+            probe = copy.deepcopy(self.rxr)
+            probe.run(self.bits, idx, min(len(self.bits), idx + self.margin))
+            end = probe.stopped_at if probe.state == hdlc.STOPPED else None
+            if self.stop_cmd is not None:
+                self._done(self.stop_cmd, end)
+            for _, x in self.waiting:
+                self._done(x, None if end is None else end + self.delay)
+        self.stop_cmd = None
+        self.waiting = []
+        self.apply_at = None
+        return end
+
     def command(self, op, cmd, idx, cuts=None):
         self.run_to(idx)
         r = self.rxr
@@ -263,18 +295,13 @@ class RxCommands:
             if cuts is not None and r.state == hdlc.OPEN and r.first >= 0:
                 cuts.append({'epoch': self.epoch, 'first': r.first,
                              'octets': len(r.octets), 'at': idx})
-            if busy and self.record:
-                # a stop that would end within the margin may beat the reset
-                probe = copy.deepcopy(r)
-                probe.run(self.bits, idx, min(len(self.bits), idx + self.margin))
-                end = probe.stopped_at if probe.state == hdlc.STOPPED else None
-                if self.stop_cmd is not None:
-                    self._done(self.stop_cmd, end)
-                for _, x in self.waiting:
-                    self._done(x, None if end is None else end + self.delay)
-            self.stop_cmd = None
-            self.waiting = []
-            self.apply_at = None
+            self._end_pending(idx)
+        elif op == 'abort' and self.stop_cmd is not None:
+            # plan D3: the abort ends the stop it finds running and the command held behind
+            # it (RESULT 1), then aborts the frame the stop waited for; either RESULT if the
+            # stop may end first, as long as no frame data is at stake
+            if self._end_pending(idx) is not None and r.first >= 0:
+                raise CaseError('rx abort near the end of the frame a stop waits for')
         if op == 'reset' and self.last_abort is not None and self.last_abort[0] == idx:
             # written right behind the abort: its frame's status may be dropped
             self.unsure.append(self.last_abort[1].end)
@@ -282,8 +309,6 @@ class RxCommands:
         self._apply(op, cmd, idx)
         if op == 'abort':
             self.last_abort = (idx, self.frames[-1][1]) if len(self.frames) > n else None
-            if self.stop_cmd is not None:
-                self._stop_done(idx)
 
     def finish(self):
         self.run_to(len(self.bits))
@@ -956,6 +981,17 @@ class TxTimeline:
 
     def abort(self, t):
         self._commit(t)
+        if self.pending_until(t) is not None:
+            # plan D3: the abort ends the stop it finds running and aborts the frame that
+            # stop waited for (written back, as an aborted frame)
+            k, it = self.stop_frame
+            m = margin_bits(self.cap, frame_at(self.cap, t))
+            if t - it['s'] < m or it['e'] - t < m:
+                raise CaseError('tx channel %d: abort near a frame boundary' % self.o['chan'])
+            self.out[k] = dict(it, kind='abort', e=t, wb=True)
+            self.stop_frame = None
+            self.free = t
+            return
         if not self.running:
             return                  # after a stop, abort or reset: nothing in flight
         cur = self._check_margin(t, False)
@@ -1090,6 +1126,8 @@ def tx_expect(sc):
     import linedown     # it builds on this module, so it is loaded here
     events.extend(linedown.apply(sc, timelines))
     events.extend(tx_clk_stops(sc, timelines, case_stops))
+    stops = {}      # per channel its latest stop
+    held = {}       # per channel the latest time a command was held behind a stop to
     for cmd in sc.cmds:
         if cmd.get('dir') != 'tx':
             continue
@@ -1117,10 +1155,18 @@ def tx_expect(sc):
         cmd['frame'] = f
         t = tl.cap[f]
         op = cmd['op']
-        # plan D1: behind a pending stop every command but reset waits for it
+        # plan D3: behind a pending stop every command but reset and abort waits for it;
+        # an abort ends the stop (RESULT 1, no completion of its own)
         wait = tl.pending_until(t)
-        if wait is not None and op != 'reset':
-            t = wait
+        if wait is not None and op == 'abort':
+            if held.get(c, -1) >= t:
+                raise CaseError('tx abort on channel %d with a command held behind the stop: '
+                                'not modelled' % c)
+            stops[c]['done_f'] = None
+        elif wait is not None and op != 'reset':
+            t = held[c] = wait
+        if op == 'stop':
+            stops[c] = cmd
         done = t
         if op == 'start':
             if not tl.running and not tl.queue:

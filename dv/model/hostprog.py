@@ -5,7 +5,7 @@ import math
 
 from cases import CaseError, pulse_us, reset_us
 from expect import OPS, DIRS, EV_CMD_DONE, EV_LOA, EV_CLK_LOSS, EV_TXF_UFL, EV_MAP_SWAPPED, \
-    EV_OVERFLOW, clk_loss_loa, cmd_results, setup_events, hold_window
+    EV_OVERFLOW, clk_loss_loa, cmd_ender, cmd_results, setup_events, hold_window
 
 REG = {'ID': 0x000, 'VERSION': 0x004, 'CAPS': 0x008, 'CTRL': 0x00C, 'STATUS': 0x010,
        'CMD': 0x014, 'MAP_SWAP': 0x018, 'MAP_BUSY': 0x01C, 'HWY_STATUS': 0x020,
@@ -358,8 +358,8 @@ def commands(sc, groups, rx_plan, tx_plan, tx_timelines, events):
     spans = []
     for seq in seqs.values():
         for j, x in enumerate(seq):
-            r = next((y['f'] for y in seq[j + 1:] if y['op'] == 'reset'), None)
-            end = min(v for v in (x['done'], r) if v is not None)
+            r = cmd_ender(seq, j)
+            end = min(v for v in (x['done'], r and r['f']) if v is not None)
             if end > x['f'] + 0.25:
                 spans.append((x['f'], end))
     for f, _ in spans:

@@ -5,7 +5,7 @@ import os
 
 import hdlc
 from tdm import MapTimeline, demap, read_hex
-from expect import event_key, info_text
+from expect import OPS, event_key, info_text
 
 MAX_REPORT = int(os.environ.get("MDH_MAX_REPORT", "20"))
 
@@ -337,6 +337,11 @@ def unordered_costs(e, g, holes_ok):
     return mask if holes_ok else mask & 1
 
 
+def is_kick(info):
+    """An expected CMD_DONE INFO (or its alternatives) of a kick."""
+    return all(v is not None and v & 7 == OPS['kick'] for v in allowed(info))
+
+
 def compare_events(exp, got, ignore, fails, cmd_order=False, bounds=None, holes=None):
     """An expected INFO may be a tuple of the values allowed, None: the event may be
     missing. cmd_order: CMD_DONE in command order per channel and direction (plan D2),
@@ -368,6 +373,12 @@ def compare_events(exp, got, ignore, fails, cmd_order=False, bounds=None, holes=
             e = sorted(e, key=lambda x: allowed(x)[0])
             g = sorted(g)
         else:
+            if key[0] == 6:
+                # in command order, but a kick posts its CMD_DONE at once, outside the
+                # order (plan, clarification to D1): kicks compared by count after the others
+                kick = OPS['kick']
+                e = [x for x in e if not is_kick(x)] + [x for x in e if is_kick(x)]
+                g = [x for x in g if x & 7 != kick] + [x for x in g if x & 7 == kick]
             lo, hi, end = (bounds or {}).get(key, (len(e), len(e), len(e)))
             mask = ordered_costs(e, g, lo, hi, end, holes_ok)
         if mask:

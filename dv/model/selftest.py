@@ -342,8 +342,11 @@ def receiver_command_sequences():
     assert stop['rx_done'] == end1 and start['rx_done'] == end1 + 3
     got = run([(mid1, 'stop', stop), (mid1, 'stop', {})])
     assert [fr.octets[:2] for fr in got] == [b'AA']
-    got = run([(mid1, 'stop', stop), (mid1 + 10, 'abort', {})])
-    assert len(got) == 1 and got[0].kind == 'cmd_abort' and stop['rx_done'] == mid1 + 10
+    # an abort ends the running stop and what it held (no completion: RESULT 1)
+    stop, start = {}, {}
+    got = run([(mid1, 'stop', stop), (mid1, 'start', start), (mid1 + 10, 'abort', {})])
+    assert len(got) == 1 and got[0].kind == 'cmd_abort' and stop['rx_done'] is None
+    assert start['rx_done'] is None
     stop, start, reset = {}, {}, {}
     got = run([(mid1, 'stop', stop), (mid1, 'start', start), (mid1 + 10, 'reset', reset)])
     assert got == [] and stop['rx_done'] is None and start['rx_done'] is None
@@ -358,6 +361,14 @@ def receiver_command_sequences():
     assert expect.cmd_results(seq) == [1, 1, 0, 0]
     seq = [{'op': 'abort', 'f': 10, 'done': 10}, {'op': 'reset', 'f': 12, 'done': 12}]
     assert expect.cmd_results(seq) == [0, 0]
+    # an abort ends a stop it finds pending, not one done before; a kick is never ended
+    seq = [{'op': 'stop', 'f': 10, 'done': None}, {'op': 'abort', 'f': 18, 'done': 18}]
+    assert expect.cmd_results(seq) == [1, 0]
+    seq = [{'op': 'stop', 'f': 10, 'done': 12.0}, {'op': 'abort', 'f': 18, 'done': 18}]
+    assert expect.cmd_results(seq) == [0, 0]
+    seq = [{'op': 'start', 'f': 10, 'done': 10}, {'op': 'kick', 'f': 10, 'done': 10},
+           {'op': 'reset', 'f': 10, 'done': 10}]
+    assert expect.cmd_results(seq) == [(0, 1), 0, 0]
 
 
 @test
@@ -387,13 +398,15 @@ def command_pairs_outcomes():
         assert cmd_done(g, 0, 3) == [(1, 0x11), 4, 1]                       # may have ended
         assert cmd_done(g, 0, 15) == [(4, 0x14), 4, 1]
         assert cmd_done(g, 0, 7) == ([(2, 0x12), 4, 1] if n == 5 else [0x12, 4, 1])
+        # an abort ends the running stop (D3); in a gap the stop may end first
+        assert cmd_done(g, 0, 6) == ([(2, 0x12), 3, 1] if n == 5 else [0x12, 3, 1])
     assert g.rings[4][-1][1]['status'] == 122                              # stop then start
     frame = g.rings[6][-1][1]                        # stop then abort: cut at once
     assert frame['status'] & 1 << 17 and frame['loose'] is not None
     fd = [e[3] for e in g.events if e[0] == expect.EV_FRAME_DONE and e[2] == 11]
     assert fd[1] == (0x8001, None)                   # abort then reset: status may be lost
     g = mdh_model.model('cmd_pairs_rx_pending', 'linecard')
-    assert [cmd_done(g, 0, c) for c in range(4)] == [[2, 1], [2, 2, 1], [2, 3, 1],
+    assert [cmd_done(g, 0, c) for c in range(4)] == [[2, 1], [2, 2, 1], [0x12, 3, 1],
                                                      [0x12, 4, 1]]
     assert [len(g.rings[c][-1]) for c in range(4)] == [6, 4, 4, 2]
 
@@ -405,8 +418,8 @@ def command_pairs_outcomes():
     assert cmd_done(g, 1, 3) == [(1, 0x11), 4, 1, 5] and cmd_done(g, 1, 0) == [1, 1]
     for name in ('cmd_pairs_tx_stop', 'cmd_pairs_tx_pending'):
         g = mdh_model.model(name, 'linecard')
-        # stop then abort: the abort waits for the stop, the frame goes out whole
-        assert items(g, 2) == [20, 160, 48, 48] and cmd_done(g, 1, 2) == [2, 3, 1, 5]
+        # stop then abort: the abort ends the stop (RESULT 1) and cuts its frame (D3)
+        assert items(g, 2) == [20, 'ABORT', 48, 48] and cmd_done(g, 1, 2) == [0x12, 3, 1, 5]
         assert items(g, 3) == [20, 'ABORT', 30, 30] and cmd_done(g, 1, 3) == [0x12, 4, 1, 5]
         assert cmd_done(g, 1, 0) == [2, 1, 5] and items(g, 0) == [20, 160, 48, 48]
 
