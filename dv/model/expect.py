@@ -270,6 +270,24 @@ class RxCommands:
         self.held = None
         self.apply_at = None
 
+    def _end_pending(self, idx):
+        """A reset or abort at idx ends the pending stop and the commands behind it. A stop
+        that would end within the margin may beat it: they then get that completion, which
+        is returned (else None)."""
+        end = None
+        if self.record and (self.stop_cmd is not None or self.waiting):
+            probe = copy.deepcopy(self.rxr)
+            probe.run(self.bits, idx, min(len(self.bits), idx + self.margin))
+            end = probe.stopped_at if probe.state == hdlc.STOPPED else None
+            if self.stop_cmd is not None:
+                self._done(self.stop_cmd, end)
+            for _, x in self.waiting:
+                self._done(x, None if end is None else end + self.delay)
+        self.stop_cmd = None
+        self.waiting = []
+        self.apply_at = None
+        return end
+
     def command(self, op, cmd, idx, cuts=None):
         self.run_to(idx)
         r = self.rxr
@@ -421,7 +439,9 @@ def decode_rx(sc, lines, rx_cmds, shift=0.0, subst_alt=False, cuts=None, unsure=
         for f, op, cmd in rx_cmds.get(c, []):
             idx = cap[f] + int(shift * (cap[min(f + 1, sc.nframes)] - cap[f]))
             idx = max(at, min(idx, len(bits)))
-            run.command(op, cmd, idx, None if cuts is None else cuts.setdefault(c, []))
+            # a hardware reset takes the cut frame's pool words with it
+            run.command(op, cmd, idx,
+                        None if cuts is None or cmd.get('hw') else cuts.setdefault(c, []))
             at = idx
         result[c] = run.finish()
         if unsure is not None and run.unsure:
@@ -1195,6 +1215,17 @@ class TxTimeline:
 
     def abort(self, t):
         self._commit(t)
+        if self.pending_until(t) is not None:
+            # architecture.rst, Commands: the abort ends the stop it finds running and aborts the frame that
+            # stop waited for (written back, as an aborted frame)
+            k, it = self.stop_frame
+            m = margin_bits(self.cap, frame_at(self.cap, t))
+            if t - it['s'] < m or it['e'] - t < m:
+                raise CaseError('tx channel %d: abort near a frame boundary' % self.o['chan'])
+            self.out[k] = dict(it, kind='abort', e=t, wb=True)
+            self.stop_frame = None
+            self.free = t
+            return
         if not self.running:
             return                  # after a stop, abort or reset: nothing in flight
         cur = self._check_margin(t, False)
@@ -1244,12 +1275,61 @@ class TxTimeline:
                              'epoch': self.epoch, 's': cur[1], 'e': t, 'wb': False})
         elif self.running and not self.sched and self.ring:
             self.dry.append(self.free)
+        self._new_ring(t, frames)
+
+    def _new_ring(self, t, frames):
+        """After a reset: stopped, a new ring epoch with these frames queued."""
         self.running = False
         self.sched = []
         self.epoch += 1
         self.ring = list(frames)
         self.queue = list(range(len(self.ring)))
         self.free = max(self.free, t)
+
+    def hw_reset(self, t, frames):
+        """rst_ni pulsed at t: like a channel reset, but the frame in flight is
+        cut wherever it is (the checker takes the frames before a reset as a
+        prefix, so its outcome is left open)."""
+        self._commit(t)
+        if self.pending_until(t) is not None:
+            raise CaseError('tx channel %d: a stop pending at the hardware reset: not modelled'
+                            % self.o['chan'])
+        cur = self.in_flight(t)
+        if cur:
+            self.sched.pop(0)
+            self.out.append({'kind': 'abort', 'payload': self.ring[cur[0]], 'index': cur[0],
+                             'epoch': self.epoch, 's': cur[1], 'e': t, 'wb': False,
+                             'cut': True})
+        self._new_ring(t, frames)
+
+    def line_down(self, t_down, t_up):
+        """The highway's bit clock stops at t_down and the highway is aligned
+        again from t_up. Once CLK_LOSS is raised the down-lane stream brings
+        requests without line_ok during the stop (architecture, Down-lane
+        stream), so the frame in flight ends like an underrun there: abort,
+        UNDERRUN with its sent number, the frame counts as sent and is written
+        back. The frames behind it start once line_ok is back. Returns the
+        UNDERRUN event or None."""
+        self._commit(t_down)
+        m = margin_bits(self.cap, frame_at(self.cap, t_down))
+        for i, s, e in self.sched:
+            if abs(s - t_down) < m or abs(e - t_down) < m:
+                raise CaseError('tx channel %d: clock stop near a frame boundary' % self.o['chan'])
+        cur = self.in_flight(t_down)
+        ev = None
+        if cur:
+            self.sched.pop(0)
+            sent = sum(1 for it in self.out if it['epoch'] == self.epoch)
+            self.out.append({'kind': 'abort', 'payload': self.ring[cur[0]], 'index': cur[0],
+                             'epoch': self.epoch, 's': cur[1], 'e': t_down, 'wb': True})
+            ev = (EV_UNDERRUN, 1, self.o['chan'], sent & 0xFF, frame_time(self.cap, t_down))
+        if self.running:
+            self.queue = [i for i, _, _ in self.sched] + self.queue
+            self.sched = []
+            self.running = False
+            self.free = max(self.free, t_up)
+            self.start(t_up)
+        return ev
 
     def finish(self, t_end):
         for i, s, e in self.sched:
@@ -1278,8 +1358,12 @@ def tx_expect(sc):
         tl.start(tl.cap[sf if sf is not None else min(sc.lead, 4)])
         timelines[c] = tl
     events.extend(tx_underruns(sc, timelines))
+    case_stops = list(sc.clk_stops)     # the framer's; line-downs add their own
     import linedown     # it builds on this module, so it is loaded here
     events.extend(linedown.apply(sc, timelines))
+    events.extend(tx_clk_stops(sc, timelines, case_stops))
+    stops = {}      # per channel its latest stop
+    held = {}       # per channel the latest time a command was held behind a stop to
     for cmd in sc.cmds:
         if cmd.get('dir') != 'tx':
             continue
@@ -1287,6 +1371,13 @@ def tx_expect(sc):
         tl = timelines.get(c)
         if tl is None:
             raise CaseError('tx command on channel %d without transmit' % c)
+        if cmd.get('hw'):
+            cmd['frame'] = cmd['at_frame']
+            if cmd['op'] == 'reset':
+                tl.hw_reset(tl.cap[cmd['frame']], cmd['frames_bytes'])
+            else:
+                tl.start(tl.cap[cmd['frame']])
+            continue
         if tl.setup_start and cmd['op'] in ('stop', 'abort', 'reset'):
             raise CaseError('tx %s on channel %d needs tx.start_frame' % (cmd['op'], c))
         if 'at_frame' in cmd:
@@ -1400,6 +1491,47 @@ def tx_error_plan(sc, tl, b):
     return frame_time(tl.cap, items[k]['s'])
 
 
+def restart_gap(sc, intents):
+    """A hardware reset's restart is timed by the program: no receive frame may
+    start between the frame before the reset and the frame after the restart
+    frame, or end in the frames around the restart frame."""
+    for c, its in sorted(intents.items()):
+        cap = sc.rx_cap[c]
+        h = sc.rx_hwy[c]
+        r, s = sc.rst_frame[h], sc.restart_frame[h]
+        for it in its:
+            fs, fe = frame_at(cap, it['start']), frame_at(cap, it['end'])
+            if r - 1 <= fs <= s + 1 or s - 2 <= fe <= s + 1:
+                raise CaseError('rx channel %d: a frame in frames %d..%d, between the reset '
+                                'and the restart' % (c, fs, fe))
+
+
+def tx_clk_stops(sc, timelines, stops):
+    """Transmit channels on a highway whose bit clock stops before frame f
+    (framer clk_stops; architecture, Clocks, resets and crossings, and Highway
+    interface): the line is down from f; the down-lane stream ends the frame in
+    flight during the stop, and with force-hunt from CLK_LOSS the highway hunts
+    on its return and is aligned from frame f + 2 (pulse at f + 1, good frame).
+    A stop across a hardware reset is left to the reset."""
+    import linedown
+    events = []
+    if sc.hw_reset:
+        return events
+    for st in sorted(stops, key=lambda x: x['frame']):
+        if any(sc.tx_hwy.get(ld['chan']) == st['hwy'] for ld in sc.line_downs):
+            raise CaseError('clock stop on highway %d and a line-down there: not modelled'
+                            % st['hwy'])
+        for c, tl in sorted(timelines.items()):
+            if sc.tx_hwy.get(c) != st['hwy']:
+                continue
+            linedown.alone(sc, c)
+            f = st['frame']
+            ev = tl.line_down(tl.cap[f], tl.cap[min(f + 2, sc.nframes)])
+            if ev:
+                events.append(ev)
+    return events
+
+
 def hold_window(sc, u, tx_plan):
     """(lo, hi, cycles) of the held read for an underrun entry: word u['word']
     of frame u['frame']'s buffer; 80 core cycles per microsecond."""
@@ -1494,9 +1626,9 @@ def tx_underruns(sc, timelines):
     return events
 
 
-def tx_items_lines(tl):
+def tx_items_lines(tl, items=None):
     return ['ABORT' if it['kind'] == 'abort' else bytes(it['payload']).hex()
-            for it in tl.out]
+            for it in (tl.out if items is None else items)]
 
 
 def synth_tx_stream(sc, tl, nbits):
@@ -1526,6 +1658,13 @@ def synth_tx_stream(sc, tl, nbits):
             # line lost inside the frame: its bits up to the loss, then all ones
             w.bits.extend(it['cut_bits'])
             w.ones(16)
+            prev_end_closed = False
+        elif it.get('cut'):
+            # rst_ni: the frame's bits stop where the reset finds them
+            body = hdlc.stuff_bytes(bytes(it['payload']) +
+                                    hdlc.fcs_octets(it['payload'], tx['fcs']))[0]
+            w.bits.extend(body[:max(0, min(len(body) - 1, it['e'] - len(w)))])
+            w.ones(8)
             prev_end_closed = False
         elif it['kind'] == 'abort':
             k = max(0, min(len(it['payload']), int((it['e'] - len(w)) / 8.2)))

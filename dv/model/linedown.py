@@ -5,10 +5,9 @@
 import math
 
 import hdlc
-from cases import CaseError
+from cases import CLK_LOSS_US, CaseError, pulse_us
 from expect import EV_CLK_LOSS, EV_LOA, EV_RING_EMPTY, EV_UNDERRUN, frame_at, frame_time
 
-CLK_LOSS_US = {'linecard': 25.6, 'minimal': 102.4}   # ClkLossCycles at 80 MHz
 START_TO_REQUEST_US = 30.0   # start written at the frame pulse; the header lands long before
 STOP_WINDOW_US = 450.0       # start, DMA fill (150), stop, CMD_DONE wait (200), checks
 PARTS = ('data', 'fcs', 'flag')
@@ -190,10 +189,6 @@ def stop_in_skip(sc, tl, ld, k, sent, f_down, f_up):
     return f_restart
 
 
-def pulse_us(sc, h, f):
-    return sc.phase_ns[h] / 1000.0 + 125.0 * f
-
-
 def stop_while_down(sc, tl, ld, up_at):
     """R6: the channel is started while the line is down, the DMA fetches the
     whole ring into the pool (fetched minus returned reaches the ring size, so
@@ -228,7 +223,7 @@ def stop_while_down(sc, tl, ld, up_at):
         if not others:
             raise CaseError('line-down stop with a stopped clock needs a second highway')
         h0 = others[0]
-        t_stop = pulse_us(sc, h, f_down)
+        t_stop = pulse_us(sc, h, f_down - 1) + 125.0     # where the clock stops
         us = ld.get('us', 200)
         t_a = t_stop + 2 * CLK_LOSS_US[sc.config] + 100
         m0 = math.ceil((t_a - sc.phase_ns[h0] / 1000.0) / 125.0)
