@@ -275,9 +275,11 @@ module tb_mdh_regs;
   // running one is done. A kick is never held: its DMA step and its CMD_DONE (RESULT 0)
   // come at once, outside the order. Steps follow each command's plan, each after the
   // previous completed; CMD_DONE of start, stop, abort and reset come in command order,
-  // RESULT 0 only once every step completed, RESULT 1 only with a later reset or abort
-  // that may end the command. When the executor processes a command is not observed,
-  // so a command is refusable if two earlier ones were open when it was taken.
+  // RESULT 0 only once every step completed, RESULT 1 only for a command a later reset or
+  // abort ended. The executor applies events in the order it picks them (E0: the
+  // handshakes on its ports), so the running and the held command are modelled in that
+  // order: a completion picked before a command counts for it, though it is applied a
+  // few cycles after the command was taken.
   localparam int MaxCmd = 4096;
   localparam int ResDone = 0;
   localparam int ResEnded = 1;
@@ -287,17 +289,26 @@ module tb_mdh_regs;
   int c_chan[MaxCmd];
   plan_t c_plan[MaxCmd];
   bit [2:0] c_tok_iss[MaxCmd], c_dma_iss[MaxCmd], c_tok_cpl[MaxCmd], c_dma_cpl[MaxCmd];
-  bit c_posted[MaxCmd], c_endable[MaxCmd], c_refusable[MaxCmd];
+  bit c_posted[MaxCmd], c_started[MaxCmd], c_ended[MaxCmd], c_refused[MaxCmd];
   int c_res[MaxCmd];
   longint c_take_t[MaxCmd], c_post_t[MaxCmd];
   int n_cmd = 0;
   int n_cmd_done = 0;
   int n_res[3] = '{0, 0, 0};
   int chq[2048][$];  // open start, stop, abort and reset commands, in command order
+  int run_id[2048];  // the executor's running command, -1 none
+  int held_id[2048];  // its held command, -1 none
   int kq[2048][$];  // open kicks
   int endq[2048][$];  // ended (RESULT 1 posted): a step launched before the end may still go
   int tokf[2048][$];
   int dmaf[2048][$];
+
+  initial begin
+    foreach (run_id[k]) begin
+      run_id[k]  = -1;
+      held_id[k] = -1;
+    end
+  end
 
   function automatic int ckey(bit dir, int chan);
     return (int'(dir) << 10) | chan;
@@ -331,12 +342,12 @@ module tb_mdh_regs;
     return id * 4 + s0;
   endfunction
 
-  // Which command an issued item belongs to: the first open command whose next step it
-  // is. An open command may be passed over only if it is complete (it posts soon), a
-  // later command may end it, or it may be refused; a held command thus starts only
-  // after the running one is done. A step of an ended command may still go out (architecture.rst,
-  // Commands: the unit takes the newer step over it, its completion is dropped), but only
-  // the step it had reached.
+  // Which command an issued item belongs to: the first open command that has started and
+  // whose next step it is. A started command may be passed over only if it is complete
+  // (it posts soon) or ended; a held command thus starts only after the running one is
+  // done. A step of an ended command may still go out (architecture.rst, Commands: the
+  // unit takes the newer step over it, its completion is dropped), but only the step it
+  // had reached; a command ended while held never launches a step.
   function automatic int attribute(bit is_dma, int key, int op);
     if (is_dma && op == int'(DmaKick)) begin
       foreach (kq[key][k]) if (!c_dma_iss[kq[key][k]][0]) return kq[key][k] * 4;
@@ -345,12 +356,14 @@ module tb_mdh_regs;
     foreach (chq[key][k]) begin
       int id, it;
       id = chq[key][k];
+      if (!c_started[id]) continue;
       it = next_step(id, is_dma, op);
       if (it >= 0) return it;
-      if (!(all_done(id) || c_endable[id] || (c_refusable[id] && !any_issued(id)))) break;
+      if (!(all_done(id) || c_ended[id])) break;
     end
     foreach (endq[key][k]) begin
       int it;
+      if (!c_started[endq[key][k]]) continue;
       it = next_step(endq[key][k], is_dma, op);
       if (it >= 0) return it;
     end
@@ -362,11 +375,12 @@ module tb_mdh_regs;
       int id;
       id = chq[key][k];
       $display(
-          "  id %0d op %0d take %0d endable %0d refusable %0d tok_iss %b tok_cpl %b dma_iss %b dma_cpl %b",
-          id, c_op[id], c_take_t[id], c_endable[id], c_refusable[id], c_tok_iss[id], c_tok_cpl[id],
+          "  id %0d op %0d take %0d ended %0d refused %0d tok_iss %b tok_cpl %b dma_iss %b dma_cpl %b",
+          id, c_op[id], c_take_t[id], c_ended[id], c_refused[id], c_tok_iss[id], c_tok_cpl[id],
           c_dma_iss[id], c_dma_cpl[id]);
     end
     foreach (kq[key][k]) $display("  kick id %0d take %0d", kq[key][k], c_take_t[kq[key][k]]);
+    $display("  running id %0d, held id %0d", run_id[key], held_id[key]);
   endfunction
 
   int trace_key = -1;
@@ -470,16 +484,16 @@ module tb_mdh_regs;
             if (c_dma_iss[id][0]) kq[key].delete(found);
           end
         end else if (res == ResRefused) begin
-          // Posted at once: any open command of that op that could have been refused.
+          // Posted at once: the first refused command of that op not yet posted.
           found = -1;
           foreach (chq[key][k]) begin
             int j;
             j = chq[key][k];
-            if (found < 0 && int'(c_op[j]) == op && c_refusable[j] && !any_issued(j)) found = k;
+            if (found < 0 && int'(c_op[j]) == op && c_refused[j]) found = k;
           end
           if (found < 0) begin
             fail($sformatf(
-                 "CMD_DONE op %0d dir %0d chan %0d RESULT 2 without a refusable command",
+                 "CMD_DONE op %0d dir %0d chan %0d RESULT 2 without a refused command",
                  op,
                  e.dir,
                  e.chan
@@ -509,9 +523,16 @@ module tb_mdh_regs;
                  ));
             dump_key(key);
           end
-          if (res == ResEnded && !c_endable[id])
+          if (res == ResEnded && !c_ended[id])
             fail($sformatf(
                  "CMD_DONE op %0d dir %0d chan %0d RESULT 1 without a reset or abort after it",
+                 op,
+                 e.dir,
+                 e.chan
+                 ));
+          if (res == ResDone && c_ended[id])
+            fail($sformatf(
+                 "CMD_DONE op %0d dir %0d chan %0d RESULT 0 of a command a later one ended",
                  op,
                  e.dir,
                  e.chan
@@ -551,12 +572,18 @@ module tb_mdh_regs;
             it = (u < 2) ? tokf[key].pop_front() : dmaf[key].pop_front();
             if (u < 2) c_tok_cpl[it/4][it%4] = 1;
             else c_dma_cpl[it/4][it%4] = 1;
+            // The running command's last completion: it posts, and the held one starts.
+            if (it / 4 == run_id[key] && all_done(it / 4)) begin
+              run_id[key]  = held_id[key];
+              held_id[key] = -1;
+              if (run_id[key] >= 0) c_started[run_id[key]] = 1;
+            end
           end
         end
       end
       // Commands taken.
       if (cmd_in.valid && cmd_in.ready) begin
-        int id, key, nopen;
+        int id, key;
         id = n_cmd++;
         key = ckey(cmd_in.data.dir, int'(cmd_in.data.chan));
         c_op[id] = cmd_in.data.op;
@@ -567,32 +594,24 @@ module tb_mdh_regs;
         c_res[id] = -1;
         if (cmd_in.data.op == CmdKick) kq[key].push_back(id);
         else begin
-          // Open commands that will still run or be held when this one is processed:
-          // from the latest reset, or abort that ends a stop, on (it ends those before).
-          nopen = chq[key].size();
-          foreach (chq[key][k]) begin
-            int j;
-            j = chq[key][k];
-            if (c_op[j] == CmdReset || (c_op[j] == CmdAbort && k > 0 && c_endable[chq[key][k-1]]))
-              nopen = chq[key].size() - k;
+          int run;
+          run = run_id[key];
+          if (run < 0) begin
+            run_id[key]   = id;
+            c_started[id] = 1;
+          end else if (cmd_in.data.op == CmdReset || (cmd_in.data.op == CmdAbort
+                                                       && c_op[run] == CmdStop)) begin
+            // Ends the running and the held command, then starts.
+            c_ended[run] = 1;
+            if (held_id[key] >= 0) c_ended[held_id[key]] = 1;
+            run_id[key]   = id;
+            held_id[key]  = -1;
+            c_started[id] = 1;
+          end else if (held_id[key] < 0) begin
+            held_id[key] = id;
+          end else begin
+            c_refused[id] = 1;
           end
-          if (cmd_in.data.op == CmdReset) begin
-            foreach (chq[key][k]) c_endable[chq[key][k]] = 1;
-          end else if (cmd_in.data.op == CmdAbort) begin
-            // The running command: the first open one, or the next if that is complete.
-            for (int k = chq[key].size() - nopen; k < chq[key].size(); k++) begin
-              int j;
-              j = chq[key][k];
-              if (c_op[j] == CmdStop) begin
-                c_endable[j] = 1;
-                if (k + 1 < chq[key].size()) c_endable[chq[key][k+1]] = 1;
-                break;
-              end
-              if (!all_done(j)) break;
-            end
-          end
-          c_refusable[id] = cmd_in.data.op != CmdReset && nopen >= 2 && !(
-              cmd_in.data.op == CmdAbort && c_op[chq[key][chq[key].size()-nopen]] == CmdStop);
           chq[key].push_back(id);
         end
       end
