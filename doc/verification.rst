@@ -457,7 +457,8 @@ directory ``build/<config>/<case>/``.
    - ``Q <n>``: wait until n events have been written to the event queue;
    - ``V <type> <dir> <chan> <info> <n> <us>``: wait at most ``us``
      microseconds until n events with these fields (decimal, info hex) have
-     been written since the start, else an error;
+     been written since the start, else an error; a write of one that got ERR
+     counts (the event was posted and left a hole);
    - ``C <addr> <data> <mask>``: compare a host memory word under a mask;
    - ``P <addr> <data> <mask> <us>``: read every microsecond until the value
      matches under mask; an error if it does not within ``us``;

@@ -114,6 +114,7 @@ module tb_mdh_top;
   longint unsigned ev_type_cnt[16];
   longint unsigned swaps_per_hwy[NumHighways];  // MAP_SWAPPED, both directions
   longint unsigned ev_entry_cnt[int unsigned];  // written entries by bits [30:0] (V lines)
+  longint unsigned ev_hole_cnt[int unsigned];  // event writes that got ERR, by bits [30:0]
   int unsigned errors = 0;
   int prog_line = 0;
   string prog_text = "";
@@ -503,7 +504,11 @@ module tb_mdh_top;
       end
       if (eq_known && mon_adr >= eq_base && mon_adr < eq_base + (32'd4 << eq_size)) begin
         ev_slots++;
-        if (mon_err) ev_err_slots++;
+        if (mon_err) begin
+          ev_err_slots++;
+          if (ev_hole_cnt.exists(mon_dat[30:0])) ev_hole_cnt[mon_dat[30:0]]++;
+          else ev_hole_cnt[mon_dat[30:0]] = 1;
+        end
         if (!mon_err) begin
           ev_written++;
           ev_type_cnt[mon_dat[30:27]]++;
@@ -563,8 +568,11 @@ module tb_mdh_top;
 
   ////// Host program (stim/prog.txt) //////
 
-  function automatic longint unsigned entries_written(int unsigned key);
-    return ev_entry_cnt.exists(key) ? ev_entry_cnt[key] : 0;
+  // Entries written plus holes: an event whose write got ERR was posted all the same
+  // (architecture.rst, Registers and events: it leaves a hole), so a V line takes it.
+  function automatic longint unsigned entries_posted(int unsigned key);
+    return (ev_entry_cnt.exists(key) ? ev_entry_cnt[key] : 0) +
+        (ev_hole_cnt.exists(key) ? ev_hole_cnt[key] : 0);
   endfunction
 
   task automatic wait_event_entry(string toks[$], string tag);
@@ -590,8 +598,8 @@ module tb_mdh_top;
     end
     key = {ev_type[3:0], ev_dir[0], ev_chan[9:0], ev_info[15:0]};
     deadline = $realtime + us * 1000.0;
-    while (entries_written(key) < longint'(count) && $realtime < deadline) @(posedge clk);
-    got = entries_written(key);
+    while (entries_posted(key) < longint'(count) && $realtime < deadline) @(posedge clk);
+    got = entries_posted(key);
     if (got < longint'(count)) begin
       fail($sformatf(
            "%s: %0d of %0d events %0d dir %0d chan %0d info %04x within %0.1f us",
