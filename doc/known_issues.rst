@@ -52,13 +52,16 @@ Not built or not run yet
 =====================================  ==========================================================
 Item                                   State
 =====================================  ==========================================================
-80 MHz at the slow corner              missed by 0.76 ns before layout. ``make synth`` (minimal):
-                                       86 k cells, 1.78 mm2 of cells; after ``repair_design``
-                                       buffering, no wires: WNS -0.76 ns, TNS -3.9 ns, 9 endpoints,
-                                       all the DMA's stage-3 state into its stage-4 work entry
-                                       (needs that decision split over two stages). Wire delay
-                                       is not in the figure. Line-card not synthesized to the end
-                                       in this run (Yosys over 30 minutes)
+80 MHz at the slow corner              missed by 0.66 ns before layout. ``make synth`` (minimal):
+                                       89.6 k cells, 1.86 mm2 of cells; after ``repair_design``
+                                       buffering, no wires: WNS -0.66 ns, TNS -2.06 ns, 6
+                                       endpoints, all the DMA's stage-3 state into its stage-4
+                                       work entry (needs that decision split over two stages).
+                                       Wire delay is not in the figure. Line-card not
+                                       synthesized to the end
+Full load after the robustness changes ``make fullload`` not run again since the reset, bus-abort
+                                       and command changes; the README's full-load figures are
+                                       from before them
 Coverage, formal, mutants              not started (the next milestone)
 Layout (``make pnr``)                  not started
 32-octet-only load                     master busy 41.4 % (``fullload_bunch``): over 40 %, as the

@@ -61,7 +61,11 @@ Full load, line-card, 16 highways x 128 timeslots all carrying back-to-back fram
 for 20 ms of line time, host memory stalling each offered beat with probability
 0.5 and acknowledging 1 to 3 cycles later, 100 map changes during the run
 (`make fullload`; figures from `build/linecard/<case>/out/figures.txt` and the
-checker's latency over every received frame):
+checker's latency over every received frame). These figures were measured
+before the robustness changes of this release (reset of the crossings,
+down-lane stream, master bus abort, ordered commands, `CTRL.EQ_EN`) and have
+not been measured again since; the load and window still differ from the
+requirement's (`doc/known_issues.rst`):
 
 | Case | Frames checked | Overrun / underrun / lost | Master busy | Worst closing flag to status | Limit |
 |---|---|---|---|---|---|
@@ -70,25 +74,24 @@ checker's latency over every received frame):
 | `fullload_bunch`: 1,024 channels, 32-octet frames, closes bunched in one 125 us | 9,216 rx latencies | 0 / 0 / 0 | 41.4 % (not a target) | 182.9 us | <= 250 us |
 | `ref30`: the 30-channel reference case, both directions (`make sim`), one output file per channel and direction | 120 rx latencies | 0 / 0 / 0 | 1.1 % (stall ratio 0.51) | 4.7 us | - |
 
-Each of these runs passes its check: every received ring and decoded transmit
-line matches the reference model frame for frame, every event matches, the
-targets are checked by the checker (`overrun`, `underrun`, `lost` = 0, busy
-< 40 % for the requirement's loads, latency <= 250 us), and the harness checked
-at each of the 729 / 1,185 / 9,216 receive status writes that every data word of
-its frame had been acknowledged first. Unchanged channels lose no frame across
-the map changes (the checker compares every channel). The 32-octet-only load
-exceeds 40 % as the budget in `doc/architecture.rst` predicts (36 to 49 %); it is
-not one of the requirement's targets.
-
-`make lint test elab` on a clean clone (`.ci/run`): 6.2 minutes on this 8-core
-machine; 58 tests pass (model and BFM self-tests, unit tests of the receive and
-transmit engines, highway bank, maps, DMA and master, registers; every
+`make lint test elab` on a clean clone (`.ci/run`): CI_MINUTES minutes on this
+8-core machine; CI_PASS tests pass, CI_KNOWN known failures
+(`dv/tests/known_failures.txt`). `make test` runs every test from random
+initial state (Verilator `+verilator+rand+reset+2`, a fixed seed per case and
+configuration): model and BFM self-tests; unit tests of the receive and
+transmit engines, highway bank, maps, DMA and master (answers from latency 0,
+ERR in both bus modes) and registers (ordered commands, `EQ_EN`); and every
 top-level case of `doc/verification.rst` except the full-load runs, in both
-configurations), no known failures.
+configurations, among them power-up with highway clocks starting before, at
+and after reset, a clock stopped under traffic, `rst_ni` pulsed in mid-traffic
+then a full bring-up, both bring-up orders, every ordered pair of commands,
+bus errors on data, descriptor, status and event writes (1,426 ERRs in
+`bus_err_many`, line-card) and the transmit line-down cases.
 
 Synthesis of the minimal configuration (`make synth`: Yosys onto IHP SG13G2
 with the SRAM macros, then OpenROAD `repair_design` buffering and STA at the
-slow corner, no placement): 86 k cells, 1.78 mm2 of cells, WNS -0.76 ns at
-80 MHz on 9 endpoints of the DMA (`doc/known_issues.rst`); wire delay not
-included. Not run yet: line-card synthesis, coverage, formal,
-mutants, layout.
+slow corner, no placement), run on this release's RTL before its last two
+command-executor fixes: 89.6 k cells, 1.86 mm2 of cells, WNS -0.66 ns
+(TNS -2.06 ns) at 80 MHz on 6 endpoints, all the DMA's stage-3 state into its
+stage-4 work entry (`doc/known_issues.rst`); wire delay not included. Not run
+yet: line-card synthesis, coverage, formal, mutants, layout.
