@@ -356,16 +356,16 @@ module mdh_wb_mem_bfm #(
       @(posedge clk_i);
       if (!rst_ni) begin
         rsp_q.delete();
-        outstanding  = 0;
-        last_due     = 0;  // answers dropped at a reset hold up no later one
-        held_valid   = 1'b0;
-        cur_valid    = 1'b0;
-        now_valid    = 1'b0;
-        err_cycle    = 1'b0;
-        quiet        = 0;
-        owed         = 0;
-        abort_low    = 1'b0;
-        dropping     = 1'b0;
+        outstanding = 0;
+        last_due    = 0;  // answers dropped at a reset hold up no later one
+        held_valid  = 1'b0;
+        cur_valid   = 1'b0;
+        now_valid   = 1'b0;
+        err_cycle   = 1'b0;
+        quiet       = 0;
+        owed        = 0;
+        abort_low   = 1'b0;
+        dropping    = 1'b0;
         ack_q      <= 1'b0;
         err_q      <= 1'b0;
         mon_q      <= 1'b0;
@@ -409,10 +409,10 @@ module mdh_wb_mem_bfm #(
         foreach (rsp_q[i]) unsee(rsp_q[i]);
         aborted += outstanding;
         rsp_q.delete();
-        outstanding  = 0;
-        dropping     = 1'b0;
-        err_cycle    = 1'b0;
-        owed         = 0;
+        outstanding = 0;
+        dropping    = 1'b0;
+        err_cycle   = 1'b0;
+        owed        = 0;
       end
       if (seen) begin
         responses++;
