@@ -44,6 +44,12 @@ Per-channel DMA command state          the DMA keeps each channel's pending comm
 Command executor timing                its update stage (about 20 logic levels, estimated) is
                                        not yet timed in ``make synth``
 ``mdh_dma.sv`` size                    939 lines, past the 600-line split guide
+Register bench, other seeds           seeds 19, 23, 33 (line-card 23, 33; minimal 19) report
+                                       "RESULT 0 before its steps completed" (the bench credits a
+                                       reset's step to a command the reset ended) and seed 9
+                                       fires ``a_dma_echo`` (the bench's DMA answers steps that a
+                                       newer one replaced); bench modelling, not in the
+                                       regression's seeds, not fixed
 =====================================  ==========================================================
 
 Not built or not run yet
