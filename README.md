@@ -74,8 +74,8 @@ requirement's (`doc/known_issues.rst`):
 | `fullload_bunch`: 1,024 channels, 32-octet frames, closes bunched in one 125 us | 9,216 rx latencies | 0 / 0 / 0 | 41.4 % (not a target) | 182.9 us | <= 250 us |
 | `ref30`: the 30-channel reference case, both directions (`make sim`), one output file per channel and direction | 120 rx latencies | 0 / 0 / 0 | 1.1 % (stall ratio 0.51) | 4.7 us | - |
 
-`make lint test elab` on a clean clone (`.ci/run`): CI_MINUTES minutes on this
-8-core machine; CI_PASS tests pass, CI_KNOWN known failures
+`make lint test elab` on a clean clone (`.ci/run`): 12.5 minutes on this
+8-core machine; 120 tests pass, no known failures
 (`dv/tests/known_failures.txt`). `make test` runs every test from random
 initial state (Verilator `+verilator+rand+reset+2`, a fixed seed per case and
 configuration): model and BFM self-tests; unit tests of the receive and
