@@ -44,6 +44,11 @@ Per-channel DMA command state          the DMA keeps each channel's pending comm
 Command executor timing                its update stage (about 20 logic levels, estimated) is
                                        not yet timed in ``make synth``
 ``mdh_dma.sv`` size                    939 lines, past the 600-line split guide
+Clock that stops before its first word a highway whose bit clock runs a few edges after reset and
+                                       stops before its first receive word is neither down nor
+                                       in CLK_LOSS (the watchdog is armed by the first word), so
+                                       it gets no down-lane stream and stops on its channels
+                                       wait for the clock. Found by reading; no test
 Register bench, other seeds           seeds 19, 23, 33 (line-card 23, 33; minimal 19) report
                                        "RESULT 0 before its steps completed" (the bench credits a
                                        reset's step to a command the reset ended) and seed 9
