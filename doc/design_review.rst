@@ -188,14 +188,14 @@ T11    The error-bit cancel removes the failing           H    event writes are 
                                                                documented)
 T12    A cancelled slot completes its tag ahead of older  M    cancelled slots retire in table order              master checker
        re-issued slots: FRAME_DONE before its write-back
-T13    A kick held behind a receive stop that waits for   H    kick is never held; its CMD_DONE is posted at once ``cmd_kick_stop``
-       that kick (empty ring): deadlock
+T13    A kick held behind a receive stop that waits for   H    kick is never held; its CMD_DONE is posted         ``cmd_kick_stop``
+       that kick (empty ring): deadlock                        at once
 T14    A receive abort that starts at once overtakes an   M    an abort ends the running stop and the held        ``cmd_pairs_rx_*``
        earlier held start: channel left running, or the        command (RESULT 1), then runs
        abort never completes
-T15    Transmit stop that cannot finish (line down, frame H    an abort or a reset ends a running stop            ``cmd_pairs_tx_*``
-       does not fit the pool); the plan made the abort
-       wait behind it
+T15    Transmit stop that cannot finish (line down,       H    an abort or a reset ends a running stop            ``cmd_pairs_tx_*``
+       frame does not fit the pool); the plan made the
+       abort wait behind it
 T16    Transmit stop token in SKIP stops mid-frame; the   M    a stop in SKIP finishes the skip, then stops at    ``tx_down_loa_skip_stop``
        next start idles on a data word                         the next header
 T17    A unit's late completion gives a second CMD_DONE   M    the executor alone launches steps and posts        command checker

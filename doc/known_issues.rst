@@ -22,7 +22,7 @@ Frame at a loss of alignment           ``line_ok`` is sampled one slot ahead, so
                                        the frame counts as sent (R10); LOA is reported
 Early frame pulse                      an early pulse costs two bad frames, a late one one; the
                                        plan's "one, not two" holds for late pulses only
-Re-issue after a bus abort            behind an interconnect that drops the cycle at ERR, a
+Re-issue after a bus abort             behind an interconnect that drops the cycle at ERR, a
                                        status write, write-back or event write in flight behind
                                        the failing transfer may have been performed and is
                                        performed again on re-issue, up to ``BUS_TIMEOUT`` plus
@@ -34,7 +34,7 @@ Transmit commit at retire              an older transmit read's commit at retire
                                        that younger burst then fails, its first word reaches the
                                        pool. Only the failing channel is affected, and it needs
                                        a reset anyway. Found by reading; no test
-``ENABLE`` toggled under traffic      receive frames open when ``CTRL.ENABLE`` goes to 0 close
+``ENABLE`` toggled under traffic       receive frames open when ``CTRL.ENABLE`` goes to 0 close
                                        with ABORT by design (design review T4, T5); no top-level
                                        case toggles ``ENABLE`` with frames open (the model has
                                        no support for it), so this is untested
@@ -44,12 +44,12 @@ Per-channel DMA command state          the DMA keeps each channel's pending comm
 Command executor timing                its update stage (about 20 logic levels, estimated) is
                                        not yet timed in ``make synth``
 ``mdh_dma.sv`` size                    939 lines, past the 600-line split guide
-Clock that stops before its first word a highway whose bit clock runs a few edges after reset and
+Clock stopped before its first word    a highway whose bit clock runs a few edges after reset and
                                        stops before its first receive word is neither down nor
                                        in CLK_LOSS (the watchdog is armed by the first word), so
                                        it gets no down-lane stream and stops on its channels
                                        wait for the clock. Found by reading; no test
-Register bench, other seeds           seeds 19, 23, 33 (line-card 23, 33; minimal 19) report
+Register bench, other seeds            seeds 19, 23, 33 (line-card 23, 33; minimal 19) report
                                        "RESULT 0 before its steps completed" (the bench credits a
                                        reset's step to a command the reset ended) and seed 9
                                        fires ``a_dma_echo`` (the bench's DMA answers steps that a
@@ -70,7 +70,7 @@ Item                                   State
                                        work entry (needs that decision split over two stages).
                                        Wire delay is not in the figure. Line-card not
                                        synthesized to the end
-Full load after the robustness changes ``make fullload`` not run again since the reset, bus-abort
+Full load after these changes          ``make fullload`` not run again since the reset, bus-abort
                                        and command changes; the README's full-load figures are
                                        from before them
 Coverage, formal, mutants              not started (the next milestone)
