@@ -70,12 +70,15 @@ Item                                   State
                                        work entry (needs that decision split over two stages).
                                        Wire delay is not in the figure. Line-card not
                                        synthesized to the end
-Full load after these changes          ``make fullload`` not run again since the reset, bus-abort
-                                       and command changes; the README's full-load figures are
-                                       from before them
 Coverage, formal, mutants              not started (the next milestone)
 Layout (``make pnr``)                  not started
-32-octet-only load                     master busy 41.4 % (``fullload_bunch``): over 40 %, as the
+Full-load window                       transmit starts at frame 4 and receive at frame 40, so both
+                                       directions carry full traffic together for about 14 of the
+                                       20 ms, frame ends bunch at the end of the window, and busy
+                                       is counted from the first CYC to the end of the program;
+                                       the requirement's load and window are not yet measured
+                                       as such
+32-octet-only load                     master busy 40.2 % (``fullload_bunch``): over 40 %, as the
                                        budget predicts; not one of the requirement's targets
 Highway TxEnable = 0 variant           unit test exists, the regression runner cannot pass the
                                        parameter yet

@@ -61,18 +61,23 @@ Full load, line-card, 16 highways x 128 timeslots all carrying back-to-back fram
 for 20 ms of line time, host memory stalling each offered beat with probability
 0.5 and acknowledging 1 to 3 cycles later, 100 map changes during the run
 (`make fullload`; figures from `build/linecard/<case>/out/figures.txt` and the
-checker's latency over every received frame). These figures were measured
-before the robustness changes of this release (reset of the crossings,
-down-lane stream, master bus abort, ordered commands, `CTRL.EQ_EN`) and have
-not been measured again since; the load and window still differ from the
-requirement's (`doc/known_issues.rst`):
+checker's latency over every received frame; `make fullload` took 183 s on
+this machine). The load and window still differ from the requirement's: see
+`doc/known_issues.rst`.
 
 | Case | Frames checked | Overrun / underrun / lost | Master busy | Worst closing flag to status | Limit |
 |---|---|---|---|---|---|
-| `fullload`: 464 channels (2 to 32 slots), 32..1,500 octets | 729 rx latencies | 0 / 0 / 0 | 24.9 % | 6.1 us | < 40 %, <= 250 us |
-| `fullload_1024`: 1,024 channels of 2 slots | 1,185 rx latencies | 0 / 0 / 0 | 32.3 % | 38.6 us | < 40 %, <= 250 us |
-| `fullload_bunch`: 1,024 channels, 32-octet frames, closes bunched in one 125 us | 9,216 rx latencies | 0 / 0 / 0 | 41.4 % (not a target) | 182.9 us | <= 250 us |
-| `ref30`: the 30-channel reference case, both directions (`make sim`), one output file per channel and direction | 120 rx latencies | 0 / 0 / 0 | 1.1 % (stall ratio 0.51) | 4.7 us | - |
+| `fullload`: 464 channels (2 to 32 slots), 32..1,500 octets | 729 rx latencies | 0 / 0 / 0 | 24.7 % | 6.4 us | < 40 %, <= 250 us |
+| `fullload_1024`: 1,024 channels of 2 slots | 1,185 rx latencies | 0 / 0 / 0 | 31.7 % | 40.1 us | < 40 %, <= 250 us |
+| `fullload_bunch`: 1,024 channels, 32-octet frames, closes bunched in one 125 us | 9,216 rx latencies | 0 / 0 / 0 | 40.2 % (not a target) | 222.8 us | <= 250 us |
+| `ref30`: the 30-channel reference case, both directions (`make sim`), one output file per channel and direction | 120 rx latencies | 0 / 0 / 0 | 1.1 % (stall ratio 0.50) | 4.6 us | - |
+
+Each of these runs passes its check: every received ring and decoded transmit
+line matches the reference model frame for frame, every event matches, the
+checker checks overrun, underrun and lost = 0, busy < 40 % for the
+requirement's loads and latency <= 250 us, and the harness checks at every
+receive status write that all data words of its frame were acknowledged first.
+Unchanged channels lose no frame across the map changes.
 
 `make lint test elab` on a clean clone (`.ci/run`): 12.5 minutes on this
 8-core machine; 120 tests pass, no known failures
