@@ -47,7 +47,8 @@ module mdh_wb_mem_bfm #(
   bit err_word[word_addr_t];
   // Drop mode: after an ERR nothing more of that cycle is performed or answered, as behind a
   // crossbar that ends the slave-side cycle at ERR; the master may keep CYC high (it waits for
-  // BUS_TIMEOUT) and end the cycle at any time, but offers no more beats in it (architecture.rst, DMA engine, Bus abort).
+  // BUS_TIMEOUT) and end the cycle at any time; beats of other transactions it offers after
+  // the ERR are neither performed nor answered (architecture.rst, DMA engine, Bus abort).
   // Answer-all mode (0): every accepted beat is answered while CYC stays high.
   bit err_drop = 1'b0;
   // The master's BUS_TIMEOUT (register 0x054, reset 64, 0 = never): in answer-all mode CYC may fall
@@ -424,7 +425,8 @@ module mdh_wb_mem_bfm #(
       end
       if (held_valid) begin
         if (!(wb_cyc_i && wb_stb_i)) begin
-          // after an ERR the master offers no more beats (B2), a stalled one included
+          // after an ERR a stalled beat may be withdrawn (the master ends the cycle; its
+          // own checker allows withdrawal at that abort only)
           if (!err_before) fail("stalled request withdrawn");
         end else if (wb_we_i != held_we || wb_adr_i != held_adr || wb_sel_i != held_sel ||
                      (held_we && wb_dat_i != held_dat)) begin
