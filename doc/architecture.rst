@@ -705,7 +705,9 @@ forward the write data to a read of the same address in the same cycle (the
 wrapper's bypass), because the macro returns no defined value then. The reset
 sweep clears them.
 
-Thresholds. ``THRESH`` (words, default ``min(16, UNITS)``). Receive: the engine
+Thresholds. ``THRESH`` (words, default ``min(16, UNITS)``), in effect capped at
+half the region (2 * ``UNITS`` words), so that a request leaves the DMA room to
+answer whatever ``THRESH`` is set to. Receive: the engine
 requests after every word it completes while the fill is at least ``THRESH``,
 and with every status word. Transmit: the engine requests after every word it
 consumes while the free space is at least ``THRESH``, and on every sent frame.

@@ -245,6 +245,16 @@ package mdh_pkg;
     return (wp >= rp) ? diff : diff + size;
   endfunction
 
+  // Service threshold in words: THRESH (0 = min(16, UNITS)), capped at half the region so a
+  // request always leaves the DMA room to answer (registers.rst, THRESH).
+  function automatic logic [4:0] svc_thresh(logic [4:0] thresh, logic [UnitW:0] region_units);
+    logic [4:0] t;
+    t = (thresh != '0) ? thresh : ((region_units >= (UnitW + 1)'(16)) ? 5'd16 : 5'(region_units));
+    if (region_units != '0 && region_units < (UnitW + 1)'(8) && t > {region_units[3:0], 1'b0})
+      t = {region_units[3:0], 1'b0};
+    return t;
+  endfunction
+
   // Word pointer advanced by k words, modulo the region.
   function automatic logic [RegionWordW-1:0] region_add(
       logic [RegionWordW-1:0] w, logic [RegionWordW:0] k, logic [RegionWordW:0] size);
