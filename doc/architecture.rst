@@ -168,9 +168,13 @@ force-hunt core -> hw[h]          ``mdh_sync_2ff``     level, set while CLK_LOSS
 ================================  ===================  ===============================
 
 The FIFO pointers are the only multi-bit crossings; each is Gray coded and goes
-through ``mdh_sync_2ff``. Constraint: ``set_max_delay`` of one core period on
-the Gray pointer paths, ``set_false_path`` into the first synchroniser flop is
-not used (the max-delay bounds skew).
+through ``mdh_sync_2ff``. Constraints (``syn/mdh_top.sdc``): one clock per
+highway, asynchronous to the other highways; every path between ``clk`` and a
+highway clock, each way, has ``set_max_delay`` of one core period with clock
+latency ignored (Gray bits cannot skew past one sample, FIFO storage settles
+before the pointer that announces it) and no hold check; ``set_false_path``
+only into the first flop of the level synchronizers (``lane_up``, status,
+enable and force-hunt) and from ``rst_ni``.
 
 Reset of the crossings. A highway half is reset by its lane's ``hw_rst_n``
 (the ``mdh_rst_sync`` output: an asynchronously reset flop, so it is 0 from the

@@ -24,4 +24,22 @@ foreach p [find_timing_paths -path_delay max -group_path_count 100000 -endpoint_
   incr n
 }
 puts $fh "violating_endpoints $n"
+# Core-highway crossings (set_max_delay in the SDC): worst slack and path count each way.
+set hw_clks [get_clocks hw_clk*]
+foreach {dir from to} [list core_to_hwy [get_clocks clk] $hw_clks hwy_to_core $hw_clks [get_clocks clk]] {
+  set paths [find_timing_paths -path_delay max -from $from -to $to -group_path_count 100000 \
+               -endpoint_path_count 1]
+  set worst ""
+  foreach p $paths {
+    set s [get_property $p slack]
+    if {$worst eq "" || $s < $worst} { set worst $s }
+  }
+  if {$worst eq ""} { error "no $dir crossing path found: the crossing constraints match nothing" }
+  puts $fh [format "%s_paths %d" $dir [llength $paths]]
+  puts $fh [format "%s_wns_ns %.2f" $dir $worst]
+}
+report_checks -path_delay max -from [get_clocks clk] -to $hw_clks -format full_clock_expanded \
+  > $out/sta_cross.txt
+report_checks -path_delay max -from $hw_clks -to [get_clocks clk] -format full_clock_expanded \
+  >> $out/sta_cross.txt
 close $fh
