@@ -260,6 +260,7 @@ State       At count 0 (end of a frame), or on a pulse  Next
 HUNT        pulse                                       CONFIRM, counter := 0
 CONFIRM     frame good                                  ALIGNED (ALIGN event)
 CONFIRM     pulse elsewhere                             CONFIRM, counter := 0
+CONFIRM     no pulse at count 0                         HUNT
 ALIGNED     frame good                                  ALIGNED, bad := 0
 ALIGNED     frame bad (misplaced pulses are ignored)    bad += 1
 ALIGNED     bad reaches 3                               HUNT (LOA event)
@@ -467,16 +468,22 @@ bits between two flags. The model and the RTL both follow this table:
 Case                                   Result
 =====================================  ======================================================
 no committed bit, then flag or abort   dropped silently (idle flags, shared flags, all ones)
-closing flag                           status: ``LENGTH`` = octets stored; ``NON_OCTET`` if
-                                       committed bits mod 8 != 0; ``FCS_ERR`` if the CRC
+closing flag                           status: ``LENGTH`` = whole octets stored (the trailing
+                                       bits of a non-octet frame are not stored);
+                                       ``NON_OCTET`` if committed bits mod 8 != 0;
+                                       ``FCS_ERR`` if the CRC
                                        register is not 0xF0B8 (FCS-16) / 0xDEBB20E3 (FCS-32)
                                        or the frame is non-octet; ``LEN_VIOL`` if fewer than
                                        FCS + 1 octets or more than ``MAX_LEN``
 abort (seven ones)                     status ``ABORT``; ``LENGTH`` = octets stored before the
-                                       abort; ``FCS_ERR``, ``NON_OCTET`` not evaluated;
-                                       ``LEN_VIOL``, ``OVERRUN`` as far as already seen
+                                       abort; ``FCS_ERR`` and ``NON_OCTET`` read 0;
+                                       ``LEN_VIOL`` only for ``MAX_LEN``; ``OVERRUN`` as far
+                                       as already seen
 abort command on an open frame         as abort, if the frame exists; otherwise silent
-pool full for data                     data dropped from then on, ``OVERRUN`` at close
+pool full for data                     data dropped from then on, ``OVERRUN`` at close; the
+                                       other bits as for any close (the CRC also runs over
+                                       the dropped octets); ``LENGTH`` counts the octets
+                                       stored
 pool full even for the status word     frame LOST: one ``LOST`` event, no status
 =====================================  ======================================================
 
@@ -786,8 +793,9 @@ words to read, header written}, next {address, length, valid}, planned wp.
 
 Receive plan (D3), first that applies:
 
-1. no current descriptor: promote next if valid; else fetch the head (2-beat
-   read) unless the last fetch found ``OWN`` = 0 and no kick came: then park
+1. no current descriptor: promote next if valid; else fetch the head (a
+   2-beat read of word 1, ``OWN``, then word 0; not an incrementing burst)
+   unless the last fetch found ``OWN`` = 0 and no kick came: then park
    (RING_EMPTY once per ring-empty park, whether or not data are waiting: software learns
    that the ring ran dry; a kick that finds the ring still empty parks again and
    posts it again);
@@ -837,7 +845,8 @@ outstanding, so a response is never refused.
 tag, ``{dir, chan}`` and a cancel flag:
 
 - the work queue (4 deep): one transaction per entry, a burst of 1..16 beats
-  (read or write, incrementing addresses), issued in order;
+  (read or write, incrementing addresses; a descriptor fetch reads word 1,
+  ``OWN``, then word 0), issued in order;
 - the fenced queue (8 deep): single-beat writes (status, event), each naming
   the tag it must wait for; the head is issued when that tag has completed,
   with priority over the work queue. Tags complete in order, so the head is

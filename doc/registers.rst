@@ -48,7 +48,7 @@ Global registers
 Offset   Name              Type  Fields
 =======  ================  ====  =====================================================
 0x000    ``ID``            RO    [31:0] 0x4D444843 ("MDHC")
-0x004    ``VERSION``       RO    [31:16] major, [15:0] minor
+0x004    ``VERSION``       RO    [31:16] major, [15:0] minor; reads 0x00000100
 0x008    ``CAPS``          RO    [7:0] H, [15:8] S/4, [31:16] C
 0x00C    ``CTRL``          RW    [0] ``ENABLE``: 0 receives every mapped slot as
                                  0xFF (open frames abort) and sends all ones on
@@ -63,16 +63,21 @@ Offset   Name              Type  Fields
                                  [25:16] ``CHAN``; another ``OP`` or a ``CHAN``
                                  >= C answers ERR
 0x018    ``MAP_SWAP``      WO    [15:0] receive highways, [31:16] transmit highways:
-                                 1 requests a swap at that highway's next frame
+                                 1 requests a swap at that highway's next frame;
+                                 a bit for a highway whose swap is pending merges
+                                 with it; written during the copy it requests a
+                                 further swap at the next frame
 0x01C    ``MAP_BUSY``      RO    [15:0] receive, [31:16] transmit: swap pending or
                                  shadow copy running
 0x020    ``HWY_STATUS``    RO    [15:0] ``ALIGNED``, [31:16] ``CLK_OK``
-0x024    ``HWY_ERR``       W1C   [15:0] ``FP_ERR`` a frame pulse was missing or
-                                 misplaced, [31:16] ``TXF_UFL`` transmit FIFO
+0x024    ``HWY_ERR``       W1C   [15:0] ``FP_ERR`` a bad frame (pulse missing or
+                                 misplaced) in CONFIRM or ALIGNED; none in HUNT,
+                                 [31:16] ``TXF_UFL`` transmit FIFO
                                  underflow (internal fault)
 0x028    ``MAP_WR_ERR``    RO    [15:0] shadow writes refused while busy (saturating,
                                  cleared by reset)
 0x030    ``EQ_BASE``       RW    [31:2] event queue address (4-byte aligned)
+                                 (reset 0)
 0x034    ``EQ_SIZE``       RW    [3:0] log2 of entries, 4..15 (reset 4)
 0x038    ``EQ_PROD``       RO    [15:0] producer count (free running)
 0x03C    ``EQ_CONS``       RW    [15:0] consumer count, written by software
@@ -81,15 +86,19 @@ Offset   Name              Type  Fields
                                  when an OVERFLOW event carrying N is written
 0x044    ``IRQ_STATUS``    W1C   [0] ``EV`` coalesced events (a level, read-only:
                                  see below), [1] ``OVERFLOW``, [2] ``BUS_ERR``,
-                                 [3] ``LOA`` (sticky, write 1 to clear); ``BUS_ERR``
+                                 [3] ``LOA`` (sticky, write 1 to clear; set at
+                                 each loss of alignment, an LOA event with
+                                 ``INFO`` 1, not when alignment is gained); ``BUS_ERR``
                                  is set by an event-queue write that got ERR (a
                                  data, descriptor, status or write-back ERR is
                                  reported by its channel's BUS_ERR event and
                                  ``*_DSTAT.BUS_ERR``)
 0x048    ``IRQ_ENABLE``    RW    same bits as ``IRQ_STATUS`` (reset 0)
 0x04C    ``COAL_COUNT``    RW    [15:0] events per interrupt (0 acts as 1)
+                                 (reset 0)
 0x050    ``COAL_TIME``     RW    [15:0] microseconds from the first unacknowledged
                                  event to the interrupt (0 = count only)
+                                 (reset 0)
 0x054    ``BUS_TIMEOUT``   RW    [15:0] core clocks without an answer, after an ERR
                                  with beats outstanding, before the master ends
                                  the cycle and re-issues the other transactions
@@ -100,7 +109,8 @@ Event queue indices: entry k is written at ``EQ_BASE + 4*(k mod 2^EQ_SIZE)``;
 ``EQ_PROD`` counts entries whose write has been acknowledged, in order; the
 queue is full when the entries allocated minus ``EQ_CONS`` equal
 ``2^EQ_SIZE`` (16-bit arithmetic). Writing ``EQ_BASE`` or ``EQ_SIZE`` sets the
-producer, the allocation count and ``EQ_CONS`` to 0; it answers ERR while
+producer, the allocation count and ``EQ_CONS`` to 0 (``EQ_LOST`` is kept); it
+answers ERR while
 ``CTRL.EQ_EN`` = 1 or ``STATUS.EQ_BUSY`` = 1.
 
 ``IRQ_STATUS.EV`` is 1 while ``EQ_PROD - EQ_CONS >= COAL_COUNT``, or while
@@ -162,6 +172,7 @@ Offset   Name             Fields
                           reset)
 +0x4     ``TX_DSTAT``     as ``RX_DSTAT``
 +0x8     ``TX_TAIL``      [11:0] next descriptor index to return (sent frames)
++0xC     reserved         ERR
 =======  ===============  ===============================================================
 
 Receive descriptor (8 bytes, ring of 2^``RX_RING_SZ``)
@@ -175,7 +186,8 @@ Word     Bits     Field       Meaning
                               data are written as whole words, the pad bytes of the
                               last word are zero; octets beyond ``SIZE`` are dropped and
                               the status says ``LENGTH`` = ``SIZE``, ``LEN_VIOL``
-1        [31]     ``OWN``     host sets 1 to give the buffer; hardware writes 0
+1        [31]     ``OWN``     host sets 1 to give the buffer (after writing word 0);
+                              hardware writes 0
 =======  =======  ==========  ===============================================================
 
 Word 1 after the hardware writes it (status word; also the pool's status word):
@@ -183,7 +195,9 @@ Word 1 after the hardware writes it (status word; also the pool's status word):
 =======  ==============  ========================================================
 Bits     Field           Meaning
 =======  ==============  ========================================================
-[13:0]   ``LENGTH``      octets written to the buffer, FCS included
+[13:0]   ``LENGTH``      octets written to the buffer, FCS included; whole octets
+                         only (the trailing bits of a non-octet frame are not
+                         stored)
 [16]     ``FCS_ERR``     FCS check failed
 [17]     ``ABORT``       seven ones, or an abort command, ended the frame
 [18]     ``NON_OCTET``   bits between flags not a multiple of 8
@@ -202,7 +216,8 @@ Word     Bits     Field       Meaning
 =======  =======  ==========  ===============================================================
 0        [31:2]   ``ADDR``    frame address (4-byte aligned)
 1        [13:0]   ``LENGTH``  frame octets without FCS, 1..16,383
-1        [31]     ``OWN``     host sets 1; hardware writes 0 (only byte 3 of word 1,
+1        [31]     ``OWN``     host sets 1 (after writing word 0); hardware writes 0
+                              (only byte 3 of word 1,
                               ``SEL`` = 4'b1000, bits [30:24] = 0) when the frame has
                               been sent, or aborted by underrun or an abort command.
                               Descriptors return in ring order. After a stop or abort,
@@ -247,8 +262,9 @@ Type   Name              ``INFO``
                          summary (status ``ERR``)
 2      ``RING_EMPTY``    0: the head descriptor was not owned (also with no data waiting);
                          the channel parks until a kick; posted at each park
-3      ``UNDERRUN``      [7:0] the frame's number in the channel's sent count (transmit):
-                         the frame was aborted on the line
+3      ``UNDERRUN``      [7:0] frames sent or aborted on the channel since its reset
+                         before this one, mod 256 (0 for the first) (transmit): the
+                         frame was aborted on the line
 4      ``LOST``          0 (receive): a frame found no pool space for its status
 5      ``BUS_ERR``       [1:0] 0 data, 1 descriptor read, 2 status or write-back
 6      ``CMD_DONE``      [2:0] ``OP``, [5:4] ``RESULT``: 0 done (the command's effect

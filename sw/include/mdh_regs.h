@@ -32,6 +32,7 @@
 #define MDH_VERSION_MINOR_MASK   0x0000FFFFu
 #define MDH_VERSION_MAJOR_SHIFT  16
 #define MDH_VERSION_MAJOR_MASK   0xFFFF0000u
+#define MDH_VERSION_VALUE        0x00000100u /* this release */
 
 #define MDH_CAPS                 0x008u /* RO */
 #define MDH_CAPS_HWY_SHIFT       0      /* H */
@@ -254,7 +255,7 @@
 #define MDH_EV_FD_INDEX_MASK     0x00000FFFu
 #define MDH_EV_FD_RX_ERR_SHIFT   15 /* FRAME_DONE: receive status ERR */
 #define MDH_EV_FD_RX_ERR_MASK    0x00008000u
-#define MDH_EV_UR_SENT_SHIFT     0 /* UNDERRUN: frame number in the sent count */
+#define MDH_EV_UR_SENT_SHIFT     0 /* UNDERRUN: frames sent or aborted before it, mod 256 */
 #define MDH_EV_UR_SENT_MASK      0x000000FFu
 #define MDH_EV_BE_KIND_SHIFT     0 /* BUS_ERR: 0 data, 1 descriptor read, 2 status */
 #define MDH_EV_BE_KIND_MASK      0x00000003u
