@@ -274,6 +274,29 @@ Conventions of the model where the plan leaves a choice:
   prefix of the ring's frames, with at least those the model ends eight frames
   before it. Buffers, descriptors and events written before the reset are not
   checked otherwise, nor the frame the reset cuts in either direction.
+- Losses left to the timing (case key ``loss_accounting``): memory that stalls
+  every beat for a while (``host.stall_windows``) fills receive regions, so
+  later frames are LOST or cut by OVERRUN, and starves transmit frames, which
+  underrun; which ones depends on timing. The model expects every frame; the
+  check takes each receive ring, from index 0, as the offered frames in line
+  order with some left out, each exact or cut by OVERRUN (``LENGTH`` a
+  multiple of 4 below the frame's, data a prefix, ``OVERRUN`` and ``ERR``
+  added); each transmit line as every frame of the ring in order, each exact
+  or aborted. Per channel at most one LOST event per frame left out and one
+  UNDERRUN per frame aborted (``INFO`` an aborted frame's 0-based number);
+  frames left out plus frames aborted, less the LOST and UNDERRUN events
+  written, equal the OVERFLOW ``INFO`` sum plus ``EQ_LOST`` after the drain
+  (architecture.rst, Events; registers.rst, ``EQ_LOST``). Other events are
+  exact, so such a case has no FRAME_DONE, commands or faults, and receive
+  rings with ``spare`` descriptors; the queue holds an event for every frame.
+  The figures go to ``out/accounting.txt``.
+- A transmit channel on several highways (case key ``tx_spread`` {chan,
+  frame}): from that frame its slots on every other highway carry it too, one
+  ``MAP_SWAP`` of those highways, written as a map change. The documents say
+  only that this corrupts the channel's own frames (architecture.rst, Timeslot
+  map, Channels across highways), so its line is not checked; its frames end
+  before the spread (``CaseError`` otherwise, counting the setup's length), so
+  it idles through it, and its events stay exact.
 - The check fails on a non-zero ``tb_errors`` in ``figures.txt``. It computes
   ``lat_max_us`` and ``lat_frames`` itself from ``check.json``'s ``rx_close``
   (frame and line bit of each closing flag, in status-write order),
@@ -290,15 +313,18 @@ Key                   Meaning
 ``seed``              every random choice
 ``frames``            ``lead`` (idle, setup), ``traffic``, ``tail``, in frames
 ``host``              ``stall``, ``ack_min`` (0: the answer in the accepting clock),
-                      ``ack_max``, ``err_mode`` (``answer-all`` or ``drop``)
+                      ``ack_max``, ``err_mode`` (``answer-all`` or ``drop``),
+                      ``stall_windows`` [{hwy, frame, us}]: STALL on every cycle
+                      from that frame pulse for ``us``
 ``drain_us``          drain after ``E`` (default 2,000)
 ``reset_us``          power-on ``rst_ni`` low time (default 2)
 ``framer``            ``ppm``, ``phase_ns`` (value, per highway or ``random``),
                       ``start_us`` (per highway or one value; replaces the phase),
                       ``loopback``, ``faults`` [{hwy, frame, kind}],
                       ``clk_stops`` [{hwy, frame, us}]
-``map``               ``style``: channels only, ``random``, ``even``,
-                      ``twoslot``, ``mixed464`` (the sizing rule's map)
+``map``               ``style``: channels only, ``random``, ``even`` (``width``,
+                      ``channels``, from slot ``first``), ``twoslot``,
+                      ``mixed464`` (the sizing rule's map)
 ``channels``          [{chan, hwy, slots, mask, tx_slots, rx, tx}]; ``rx`` or
                       ``tx`` null: direction unused
 ``defaults``          ``rx``/``tx`` settings for every channel
@@ -361,6 +387,10 @@ receive frame         ``len``, ``payload``, ``flags`` before it, ``share_zero``,
 ``optional_events``   events the documents leave open may be missing
 ``hw_reset``          {hwy, frame, offset_us, us, restart_frame, enable_first, tx}:
                       ``rst_ni`` pulse in mid-traffic and the bring-up after it
+``loss_accounting``   LOST, OVERRUN and UNDERRUN left to the timing, counted
+                      against the events (conventions above)
+``tx_spread``         {chan, frame}: that transmit channel also on its slots of
+                      every other highway from that frame; its line unchecked
 ====================  ============================================================
 
 Bring-up (``bringup``, registers.rst, Bring-up): poll ``STATUS.INIT_BUSY`` = 0; ``EQ_BASE``,
@@ -460,6 +490,9 @@ does not depend on process order.
      [lo, hi) is answered ``cycles`` later than drawn; answers stay in order,
      so every later answer waits too. Each window fires once
      (``holds_fired``).
+   - Stall windows (``add_stall_window(from, to)``, simulation time in ns):
+     STALL on every cycle in [from, to); the draw goes on, so the random
+     stream is the same with or without them.
    - Checks of the master: STB only with CYC; a stalled request keeps STB, WE,
      ADR, SEL and, on writes, DAT (after an ERR the master may withdraw it);
      CYC held while answers are due, except after an ERR in the cycle (the
@@ -590,7 +623,7 @@ plusarg given again on the command line replaces a single-valued setting and
 adds to a repeatable one (the command line shows only the first of each).
 Defaults: ``stall`` 0, ``ack_min`` = ``ack_max`` = 1, ppm and phase 0,
 ``drain_us`` 500, ``seed`` 1, ``eq_size`` 4; no event queue and no ring unless
-given. Four plusargs are added to the documented set:
+given. Five plusargs are added to the documented set:
 
 ==========================  ================================================================
 Plusarg                     Meaning
@@ -602,6 +635,8 @@ Plusarg                     Meaning
 ``+hold=<lo>:<hi>:<n>``     the first read of a word in [lo, hi) (byte addresses, hex) is
                             answered n core cycles late (repeatable)
 ``+reset_us=<n>``           power-on reset length (default 2)
+``+stall_window=<t>:<us>``  STALL on every cycle from simulation time t (us) for ``us``
+                            microseconds (repeatable)
 ==========================  ================================================================
 
 Program lines:
@@ -807,6 +842,19 @@ Test                        What it shows                                       
                             recovery; a stopped bit clock (CLK_LOSS, frames aborted)
 ``evq``                     queue full, OVERFLOW event with count, coalescing by count      events
                             and by time
+``ev_blocked``              every channel: 1..3-octet frames into 1-unit regions and        events (no source drops)
+                            transmit frames longer than the region, memory stalling every
+                            beat for 3 ms: each frame LOST or aborted by underrun has its
+                            event written or counted in ``EQ_LOST`` and OVERFLOW; the rest
+                            exact
+``thresh_units12``,         ``THRESH`` at or above what the region holds (``UNITS`` 1: 3,   thresholds; no overrun or
+``thresh_units4``           4, 5, 16; 2: 7, 8, 16; 4: 15, 16), two-slot channels, idle      underrun
+                            bus, two frames each way (40 octets, minimal 60): every frame
+                            exact, no OVERRUN or UNDERRUN
+``tx_spread`` (line-card)   an idle transmit channel also mapped on slot 2 of the other 15  a map fault stalls no other
+                            highways (one clock and phase, one ``MAP_SWAP``), four-slot     channel
+                            channels on slots 4..127 of every highway both ways, stall
+                            0.5: every other channel exact, no TXF_UFL
 ``reset_traffic``           every channel reset in both directions in mid-traffic, then     reset
                             normal traffic
 ``powerup_early_late``      highway bit clocks starting 35 us before ``rst_ni`` rises,      clock order at power-up

@@ -75,6 +75,9 @@ module mdh_wb_mem_bfm #(
   int unsigned hold_cycles[$];
   bit hold_done[$];
   int unsigned holds_fired = 0;
+  // Stall windows: STALL on every cycle from..to (simulation time, ns), the draw unchanged.
+  real stall_from[$];
+  real stall_to[$];
   logic [31:0] mem[word_addr_t];
 
   // Counters since reset release.
@@ -116,6 +119,18 @@ module mdh_wb_mem_bfm #(
 
   function automatic void set_err_drop(bit drop);
     err_drop = drop;
+  endfunction
+
+  function automatic void add_stall_window(real from_ns, real to_ns);
+    stall_from.push_back(from_ns);
+    stall_to.push_back(to_ns);
+  endfunction
+
+  function automatic bit in_stall_window();
+    foreach (stall_from[i]) begin
+      if ($realtime >= stall_from[i] && $realtime < stall_to[i]) return 1'b1;
+    end
+    return 1'b0;
   endfunction
 
   function automatic void set_bus_timeout(int unsigned clocks);
@@ -504,7 +519,7 @@ module mdh_wb_mem_bfm #(
         wb_dat_o <= xorshift32(rng);  // junk: data are valid only with ACK
         mon_q    <= 1'b0;
       end
-      wb_stall_o <= real'(xorshift32(rng)) < stall_p * 4294967296.0;
+      wb_stall_o <= (real'(xorshift32(rng)) < stall_p * 4294967296.0) || in_stall_window();
       // Latency 0: ACK or ERR on the clock of STB & !STALL, if nothing older is due.
       @(negedge clk_i);
       now_valid = rst_ni && lat_next == 0 && !cur_valid && rsp_q.size() == 0 && !dropping;

@@ -175,6 +175,7 @@ def expand(name, config, raw=None):
     sc.err_mode = host.get('err_mode', 'answer-all')
     if sc.err_mode not in ('answer-all', 'drop') or not 0 <= sc.ack_min <= sc.ack_max:
         raise CaseError('host: err_mode answer-all or drop, 0 <= ack_min <= ack_max')
+    sc.stall_windows = [dict(w) for w in host.get('stall_windows', [])]
     framer = spec.get('framer', {})
     sc.loopback = bool(framer.get('loopback', False))
     sc.ppm = {}
@@ -222,6 +223,8 @@ def expand(name, config, raw=None):
     sc.eq_size_force = spec.get('eq_size')
     sc.optional_events = bool(spec.get('optional_events', False))
     sc.cmd_order = bool(spec.get('cmd_order', False))
+    sc.loss_accounting = bool(spec.get('loss_accounting', False))
+    sc.tx_spread = spec.get('tx_spread')
     sc.bringup = None
     if spec.get('bringup'):
         sc.bringup = merge({'coal_count': 4, 'coal_time': 50, 'irq_enable': 0xF},
@@ -307,6 +310,11 @@ def expand(name, config, raw=None):
     sc.hw_reset = spec.get('hw_reset')
     if sc.hw_reset:
         add_hw_reset(sc, rng)
+    check_loss_accounting(sc)
+    check_tx_spread(sc)
+    for w in sc.stall_windows:
+        # STALL on every beat from the frame pulse for us microseconds
+        w['from_us'] = pulse_us(sc, w.get('hwy', 0), w['frame'])
     allocate_pools(sc)
     if spec.get('bus_err_random'):
         if sc.hw_reset:
@@ -320,6 +328,50 @@ def expand(name, config, raw=None):
         # at the failing descriptor; the others are memory rules on one word's first access
         b['rule'] = 'at' in b or 'word' in b or b['kind'] == 'status'
     return sc
+
+
+def check_loss_accounting(sc):
+    """loss_accounting: which frames are LOST or cut by OVERRUN, and which transmit frames
+    underrun, is left to the timing; the check counts them against the events
+    (mdh_check.check_accounting). Every other event stays exact, so no FRAME_DONE, no
+    commands or faults besides the setup's."""
+    if not sc.loss_accounting:
+        return
+    if sc.cmds or sc.refills or sc.bus_errors or sc.event_errors or sc.underruns or \
+            sc.line_downs or sc.hw_reset or sc.prog or sc.fp_faults or sc.clk_stops or \
+            sc.changes or sc.events_mode != 'strict':
+        raise CaseError('loss_accounting with commands, faults, map changes or program lines: '
+                        'not modelled')
+    for c, o in sc.chans.items():
+        for d in ('rx', 'tx'):
+            if o[d] is not None and o[d]['frame_ev']:
+                raise CaseError('loss_accounting: channel %d %s posts FRAME_DONE' % (c, d))
+        if o['rx'] is not None and (o['rx']['desc_limit'] is not None or not o['rx']['spare']):
+            raise CaseError('loss_accounting: channel %d needs a ring that never runs dry '
+                            '(spare, no desc_limit)' % c)
+
+
+def check_tx_spread(sc):
+    """tx_spread {chan, frame}: from that frame the transmit channel is also mapped on its
+    slots of every other highway (a map the hardware does not check: architecture.rst,
+    Timeslot map, Channels across highways). Its line is not checked; it has a ring of its
+    own frames, sent before the spread, and then idles."""
+    sp = sc.tx_spread
+    if not sp:
+        return
+    o = sc.chans.get(sp['chan'])
+    if o is None or o['tx'] is None or o['rx'] is not None:
+        raise CaseError('tx_spread: channel %s must be a transmit-only channel' % sp.get('chan'))
+    if not 1 <= sp['frame'] < sc.nframes or sc.changes or sc.hw_reset:
+        raise CaseError('tx_spread: frame in range, no other map changes or resets')
+    home = o['hwy']
+    for h in range(sc.H):
+        if h == home:
+            continue
+        tab = sc.tx_map.table(h, sp['frame'])
+        if any(tab[s] is not None for s, _ in o['tx_slots']):
+            raise CaseError('tx_spread: slots of channel %d busy on highway %d'
+                            % (sp['chan'], h))
 
 
 def gen_bus_errors(g, sc):
@@ -467,16 +519,18 @@ def gen_map(mapspec, sc, rng):
         return out
     if style == 'even':
         # n channels of w slots each, filling highways in order
+        # from slot first on (default 0)
         w = mapspec['width']
         n = mapspec.get('channels', sc.C)
         mask = parse_mask(mapspec.get('mask', 0xFF))
+        first = mapspec.get('first', 0)
         c = 0
         for h in range(sc.H):
-            for i in range(sc.S // w):
+            for i in range((sc.S - first) // w):
                 if c >= n:
                     return out
                 out.append({'chan': c, 'hwy': h,
-                            'slots': [(i * w + k, mask) for k in range(w)]})
+                            'slots': [(first + i * w + k, mask) for k in range(w)]})
                 c += 1
         return out
     if style == 'random':

@@ -5,7 +5,7 @@ import math
 
 from cases import CaseError, pulse_us, reset_us
 from expect import OPS, DIRS, EV_CMD_DONE, EV_LOA, EV_CLK_LOSS, EV_TXF_UFL, EV_MAP_SWAPPED, \
-    EV_OVERFLOW, clk_loss_loa, setup_events, hold_window
+    EV_OVERFLOW, clk_loss_loa, setup_events, hold_window, frame_at
 
 REG = {'ID': 0x000, 'VERSION': 0x004, 'CAPS': 0x008, 'CTRL': 0x00C, 'STATUS': 0x010,
        'CMD': 0x014, 'MAP_SWAP': 0x018, 'MAP_BUSY': 0x01C, 'HWY_STATUS': 0x020,
@@ -323,6 +323,33 @@ def map_changes(sc, groups, events):
             probe_done = True
 
 
+def tx_spread(sc, groups, tx_timelines, events, setup_us):
+    """Case key tx_spread: at frame f the transmit channel's slots on every other highway
+    get its entry too, with one MAP_SWAP of those highways, settled as a map change. Its
+    frames have all been sent by then, even if they start only at the end of the setup."""
+    sp = sc.tx_spread
+    if not sp:
+        return
+    c, f = sp['chan'], sp['frame']
+    o = sc.chans[c]
+    tl = tx_timelines.get(c)
+    late = math.ceil(setup_us / 125.0) + 2
+    if tl is None or not tl.out or tl.sched or \
+            frame_at(tl.cap, tl.out[-1]['e']) + late >= f - 1:
+        raise CaseError('tx_spread: channel %d needs frames that end before frame %d' % (c, f))
+    g = groups.at(o['hwy'], f - 1)
+    g['settle'] = True
+    word = 0
+    for h in range(sc.H):
+        if h == o['hwy']:
+            continue
+        for s, mask in o['tx_slots']:
+            g['lines'].append('W %05x %08x' % (TX_MAP + 4 * (h * sc.S + s), map_entry(c, mask)))
+        word |= 1 << (h + 16)
+        events.append((EV_MAP_SWAPPED, 1, h, 0, f + 0.1))
+    g['lines'].append('W %05x %08x' % (REG['MAP_SWAP'], word))
+
+
 def commands(sc, groups, rx_plan, tx_plan, tx_timelines, events):
     """Timed commands with their CMD_DONE events. INFO = OP | RESULT << 4 (architecture.rst, Commands),
     RESULT as the receive and transmit models found it (0, 1 or 2, or the values
@@ -511,6 +538,10 @@ def build(sc, rx_rings, tx_timelines, events):
     prog = Program()
     nev = len(events) + 4 * len(sc.chans) + 4 * sc.H + 4 * len(sc.changes) + \
         6 * len(sc.cmds) + 64
+    if sc.loss_accounting:
+        # room for a LOST or UNDERRUN event of every frame
+        nev += sum(len(e) for ep in rx_rings.values() for e in ep) + \
+            sum(len(tl.ring) for tl in tx_timelines.values())
     eq_size = sc.eq_size_force or max(4, min(15, math.ceil(math.log2(2 * nev))))
     if (1 << eq_size) < nev and sc.events_mode != 'off':
         raise CaseError('event queue cannot hold %d events' % nev)
@@ -519,6 +550,7 @@ def build(sc, rx_rings, tx_timelines, events):
     setup(sc, prog, eq_base, eq_size, rx_plan, tx_plan, tx_timelines, events)
     groups = Groups()
     map_changes(sc, groups, events)
+    tx_spread(sc, groups, tx_timelines, events, line_cost(prog.lines))
     commands(sc, groups, rx_plan, tx_plan, tx_timelines, events)
     line_down_program(sc, groups, tx_plan, events)
     for item in sc.prog:
@@ -632,6 +664,8 @@ def plusargs(sc, rx_plan, tx_plan, rings, eq_base, eq_size):
         plus.append('+err_rule=%08x:%08x:w:1' % (addr, addr + 4))
     for u in sc.underruns:
         plus.append('+hold=%08x:%08x:%d' % hold_window(sc, u, tx_plan))
+    for w in sc.stall_windows:
+        plus.append('+stall_window=%.3f:%g' % (w['from_us'], w['us']))
     for h in range(sc.H):
         plus.append('+ppm%d=%d' % (h, sc.ppm[h]))
         plus.append('+phase%d=%d' % (h, sc.phase_ns[h]))

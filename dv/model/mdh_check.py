@@ -69,6 +69,41 @@ def compare_rx(c, exp, got, fails):
         fails.append('channel %d: expected %d receive frames got %d' % (c, len(exp), len(got)))
 
 
+STATUS_OVERRUN, STATUS_ERR = 1 << 20, 1 << 30
+
+
+def rx_cut_matches(e, g):
+    """g is frame e, or e cut by OVERRUN: the octets of the whole words stored before the
+    region filled (architecture.rst, Pool writes), the other status bits unchanged."""
+    if e['status'] == g['status'] and e['data'] == g['data']:
+        return True
+    n = g['status'] & 0x3FFF
+    want = (e['status'] & ~0x3FFF) | STATUS_OVERRUN | STATUS_ERR
+    return (g['status'] & ~0x3FFF) == want and n < (e['status'] & 0x3FFF) and n % 4 == 0 \
+        and g['data'] == e['data'][:n]
+
+
+def compare_rx_lossy(c, exp, got, fails):
+    """Where the timing decides which frames are LOST: the ring, from index 0, holds the
+    offered frames in line order with some left out, each exact or cut by OVERRUN.
+    Returns the number returned."""
+    got = [g for g in got if g['status'] != 0]
+    k = 0
+    for n, g in enumerate(got):
+        if g['index'] != n:
+            fails.append('channel %d frame %d: ring index %d' % (c, n, g['index']))
+            break
+        while k < len(exp) and not rx_cut_matches(exp[k], g):
+            k += 1
+        if k == len(exp):
+            fails.append('channel %d frame %d (status %08x, %s): not one of the frames offered '
+                         'after the one before it, nor one cut by OVERRUN'
+                         % (c, n, g['status'], g['data'][:12].hex() or 'no data'))
+            break
+        k += 1
+    return len(got)
+
+
 def compare_rx_bounded(c, exp, got, bound, fails):
     """A channel that got ERR: the first n expected frames, lo <= n <= hi; returns n."""
     got = [g for g in got if g['status'] != 0]
@@ -131,6 +166,61 @@ def compare_tx(c, exp, got, fails):
         return
     if len(exp) != len(got):
         fails.append('channel %d: expected %d transmit frames got %d' % (c, len(exp), len(got)))
+
+
+def compare_tx_lossy(c, exp, got, fails):
+    """Where the timing decides which transmit frames underrun: every frame of the ring in
+    order, each exact or aborted on the line. Returns the numbers of the aborted ones."""
+    for e in [g for g in got if g.startswith('ERROR')][:3]:
+        fails.append('channel %d transmit: %s' % (c, e))
+    got = [g for g in got if not g.startswith('ERROR')]
+    aborts = [n for n, g in enumerate(got) if g == 'ABORT']
+    compare_tx(c, [('ABORT' if n in aborts else e) for n, e in enumerate(exp)], got, fails)
+    return aborts
+
+
+def check_accounting(rx_lost, tx_aborts, got, figs, out, fails):
+    """No event silently lost (architecture.rst, Events; registers.rst, EQ_LOST and
+    OVERFLOW): per channel at most one LOST event per frame left out of its ring and one
+    UNDERRUN per frame aborted on its line (INFO its number); those not written are
+    counted, so their sum equals the OVERFLOW counts plus EQ_LOST at the end."""
+    lost_w, under_w, overflow = {}, {}, 0
+    for t, d, c, info in got:
+        if t == 4 and d == 0:
+            lost_w[c] = lost_w.get(c, 0) + 1
+            if info != 0:
+                fails.append('events LOST dir 0 chan %d: INFO %04x' % (c, info))
+        elif t == 3 and d == 1:
+            under_w.setdefault(c, []).append(info)
+        elif t == 11:
+            overflow += info
+    for c, n in sorted(lost_w.items()):
+        if n > rx_lost.get(c, 0):
+            fails.append('events LOST dir 0 chan %d: %d written, %d frames left out of the ring'
+                         % (c, n, rx_lost.get(c, 0)))
+    for c, infos in sorted(under_w.items()):
+        left = [n & 0xFF for n in tx_aborts.get(c, [])]
+        for v in infos:
+            if v not in left:
+                fails.append('events UNDERRUN dir 1 chan %d: INFO %04x, frames aborted on the '
+                             'line %s' % (c, v, tx_aborts.get(c, [])))
+                break
+            left.remove(v)
+    if 'eq_lost' not in figs:
+        fails.append('figure eq_lost missing')
+        return
+    lost = sum(rx_lost.values())
+    aborted = sum(len(v) for v in tx_aborts.values())
+    written = sum(lost_w.values()) + sum(len(v) for v in under_w.values())
+    counted = overflow + int(figs['eq_lost'])
+    with open(os.path.join(out, 'accounting.txt'), 'w') as fh:
+        fh.write('rx_lost %d\ntx_aborted %d\nevents_written %d\noverflow_counts %d\n'
+                 'eq_lost %d\n' % (lost, aborted, written, overflow, figs['eq_lost']))
+    if lost + aborted - written != counted:
+        fails.append('events: %d frames LOST and %d aborted on the line, %d LOST and UNDERRUN '
+                     'events written, so %d not written; counted %d (OVERFLOW %d + EQ_LOST %d)'
+                     % (lost, aborted, written, lost + aborted - written, counted, overflow,
+                        figs['eq_lost']))
 
 
 def compare_tx_cut(c, frames, cuts, not_before, fails):
@@ -590,11 +680,15 @@ def check(case, rundir, write_decoded=True, parts=('rx', 'tx', 'events', 'figure
         info = json.load(fh)
     ring_n = {}
     hw = info.get('hw_reset')
+    lossy = info.get('loss_accounting', False)
+    rx_lost, tx_aborts = {}, {}
     for c in info['rx_chans'] if 'rx' in parts else []:
         e = parse_rx(read_lines(os.path.join(exp, 'rx_ch%d.txt' % c)))
         g = parse_rx(read_lines(os.path.join(out, 'rx_ch%d.txt' % c)) or [])
         bound = info.get('rx_bounds', {}).get(str(c))
-        if bound:
+        if lossy:
+            rx_lost[c] = len(e) - compare_rx_lossy(c, e, g, fails)
+        elif bound:
             ring_n[c] = compare_rx_bounded(c, e, g, bound, fails)
         else:
             compare_rx(c, e, g, fails)
@@ -622,6 +716,8 @@ def check(case, rundir, write_decoded=True, parts=('rx', 'tx', 'events', 'figure
         if at_reset:
             cap = tl.capacity(max(len(x) // info['S'] for x in lines.values()))
         for c, cfg in sorted(tx_chans.items()):
+            if c in info.get('tx_unchecked', []):
+                continue
             e = read_lines(os.path.join(exp, 'tx_ch%d.txt' % c))
             if c in hwy_of and hwy_of[c] not in lines:
                 if e:
@@ -648,7 +744,9 @@ def check(case, rundir, write_decoded=True, parts=('rx', 'tx', 'events', 'figure
                     fh.write('# decoded from the captured transmit line\n')
                     fh.write(''.join(x + '\n' for x in got))
             bound = info.get('tx_bounds', {}).get(str(c))
-            if bound:
+            if lossy:
+                tx_aborts[c] = compare_tx_lossy(c, e or [], got, fails)
+            elif bound:
                 tx_res[c] = compare_tx_bounded(c, e, got, bound, fails)
             else:
                 compare_tx(c, e, got, fails)
@@ -691,8 +789,15 @@ def check(case, rundir, write_decoded=True, parts=('rx', 'tx', 'events', 'figure
                     holes = have
                 elif have != holes:
                     fails.append('events: %d entries not written, expected %d' % (have, holes))
-            compare_events(e, parse_events(got), set(tuple(x) for x in info['events_ignore']),
-                           fails, info.get('cmd_order', False), bounds, holes, fence)
+            ignore = set(tuple(x) for x in info['events_ignore'])
+            if lossy:
+                # LOST, UNDERRUN and OVERFLOW by count (check_accounting), the rest exact
+                ignore |= {(4, 0), (3, 1), (11, -1)}
+                if 'rx' in parts and 'tx' in parts:
+                    check_accounting(rx_lost, tx_aborts, parse_events(got), read_figures(out),
+                                     out, fails)
+            compare_events(e, parse_events(got), ignore, fails, info.get('cmd_order', False),
+                           bounds, holes, fence)
     if 'figures' in parts:
         check_figures(info, out, fails, fence)
     if not fails:

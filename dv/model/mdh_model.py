@@ -118,6 +118,13 @@ def write(g, outdir):
             'targets': targets(g)}
     if sc.hw_reset:
         info['hw_reset'] = hw
+    if sc.loss_accounting:
+        # frames LOST, cut by OVERRUN or aborted by UNDERRUN where the timing decides, each
+        # one an event written or counted (mdh_check.check_accounting)
+        info['loss_accounting'] = True
+    if sc.tx_spread:
+        # a channel mapped on several highways: its own line is not checked
+        info['tx_unchecked'] = [sc.tx_spread['chan']]
     if sc.bus_errors or sc.event_error_entries:
         # a channel that got ERR: counts the documents leave open (expect.py, bus errors)
         info['rx_bounds'] = {str(c): list(v) for c, v in sc.rx_bounds.items()}

@@ -821,6 +821,50 @@ def events_alternatives_with_holes():
 
 
 @test
+def loss_accounting_checks():
+    """Where the timing decides the losses: a ring is the offered frames in order with some
+    left out, each exact or cut by OVERRUN after whole words; a transmit line every frame, each
+    exact or aborted; every LOST and UNDERRUN written or counted in OVERFLOW and EQ_LOST."""
+    data = [bytes(range(k, k + n)) for k, n in ((0, 5), (10, 9), (20, 7))]
+    exp = [{'index': i, 'status': len(d), 'data': d, 'loose': None} for i, d in enumerate(data)]
+
+    def got(*items):
+        return [{'index': i, 'status': st, 'data': d, 'loose': None}
+                for i, (st, d) in enumerate(items)]
+    cut = 0x40100000
+    for ring, n, ok in (
+            (got((5, data[0]), (7, data[2])), 2, True),
+            (got((cut | 4, data[1][:4]), (7, data[2])), 2, True),
+            (got((cut, b''),), 1, True),
+            (got((7, data[2]), (5, data[0])), 2, False),            # out of order
+            (got((cut | 5, data[1][:5]),), 1, False),               # not whole words
+            (got((9, data[1][:8] + b'\0'),), 1, False),             # changed octet
+            (got((0x00010009, data[1]),), 1, False)):               # another status bit
+        fails = []
+        assert mdh_check.compare_rx_lossy(0, exp, ring, fails) == n
+        assert (not fails) == ok, (ring, fails)
+    for line, aborts, ok in ((['aa', 'bb'], [], True), (['ABORT', 'bb'], [0], True),
+                             (['aa'], [], False), (['aa', 'ABORT', 'cc'], [1], False),
+                             (['aa', 'bc'], [], False)):
+        fails = []
+        assert mdh_check.compare_tx_lossy(1, ['aa', 'bb'], line, fails) == aborts
+        assert (not fails) == ok, (line, fails)
+    tmp = tempfile.mkdtemp(prefix='mdh_selftest_')
+    try:
+        lost, under, ovf = (4, 0, 0, 0), (3, 1, 1, 0), (11, 0, 0, 1)
+        for evs, eq_lost, ok in (([lost, under, ovf], 1, True), ([lost, under], 2, True),
+                                 ([lost, lost, lost, under], 0, True),
+                                 ([lost, under, ovf], 0, False), ([lost, under], 1, False),
+                                 ([lost, (3, 1, 1, 5), ovf], 1, False),
+                                 ([lost] * 4 + [under], 0, False)):
+            fails = []
+            mdh_check.check_accounting({0: 3}, {1: [0]}, evs, {'eq_lost': eq_lost}, tmp, fails)
+            assert (not fails) == ok, (evs, eq_lost, fails)
+    finally:
+        shutil.rmtree(tmp, ignore_errors=True)
+
+
+@test
 def bus_error_bounds():
     """What the check accepts for a channel that got ERR, worked out from the documents:
     a status ERR keeps the ring at the frames before it and no FRAME_DONE for it; a data ERR
@@ -1087,10 +1131,13 @@ def check_program(g):
     plus_rule = [x for x in g.plus if x.startswith('+err_rule=')]
     assert len(plus_err) == sum(1 for b in sc.bus_errors if not b['rule'])
     assert len(plus_rule) == len(sc.bus_errors) - len(plus_err) + len(sc.event_error_entries)
-    # map versions match the scenario
+    # map versions match the scenario (which leaves out a tx_spread channel's other highways)
+    spread = sc.tx_spread and (sc.tx_spread['chan'], sc.chans[sc.tx_spread['chan']]['hwy'])
     for d, tl in (('rx', sc.rx_map), ('tx', sc.tx_map)):
         for h, vers in versions[d].items():
             for f, tab in vers:
+                if d == 'tx' and spread and h != spread[1]:
+                    tab = tuple(None if e and e[0] == spread[0] else e for e in tab)
                 assert tl.table(h, f) == tab, '%s map of highway %d at frame %d' % (d, h, f)
     # transmit frames in host memory equal the expected frame list
     mem0 = tx_seen or mem

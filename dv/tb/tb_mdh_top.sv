@@ -69,6 +69,8 @@ module tb_mdh_top;
   logic [31:0] hold_los[$];
   logic [31:0] hold_his[$];
   int unsigned hold_cyc[$];
+  real stall_from_ns[$];  // +stall_window: STALL on every cycle from..to
+  real stall_to_ns[$];
   real ppm[NumHighways];
   real phase_ns[NumHighways];
   int unsigned fault_frame[NumHighways][$];
@@ -301,6 +303,14 @@ module tb_mdh_top;
           hold_cyc.push_back(dec_value(last, ok2));
           ok = ok && ok2;
         end
+      end
+    end else if (key == "stall_window") begin
+      // <from us>:<us>, simulation time
+      split_colon(value, left, right, ok);
+      if (ok) begin
+        stall_from_ns.push_back(1000.0 * real_value(left, ok));
+        stall_to_ns.push_back(stall_from_ns[$] + 1000.0 * real_value(right, ok2));
+        ok = ok && ok2;
       end
     end else if (key == "loopback") begin
       loopback = dec_value(value, ok) != 0;
@@ -905,6 +915,7 @@ module tb_mdh_top;
     end else begin
       foreach (hold_los[i]) u_mem.add_hold(hold_los[i], hold_his[i], hold_cyc[i]);
     end
+    foreach (stall_from_ns[i]) u_mem.add_stall_window(stall_from_ns[i], stall_to_ns[i]);
     args_ready = 1'b1;
     wait (framers_ready == NumHighways);
     if (timeout_us == 0.0) begin
