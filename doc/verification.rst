@@ -281,7 +281,9 @@ Conventions of the model where the plan leaves a choice:
   check takes each receive ring, from index 0, as the offered frames in line
   order with some left out, each exact or cut by OVERRUN (``LENGTH`` a
   multiple of 4 below the frame's, data a prefix, ``OVERRUN`` and ``ERR``
-  added); each transmit line as every frame of the ring in order, each exact
+  added, and ``LEN_VIOL`` allowed where fewer than FCS + 1 octets were stored:
+  registers.rst leaves open whether its "shorter than FCS + 1 octets" counts
+  the frame's octets or those stored); each transmit line as every frame of the ring in order, each exact
   or aborted. Per channel at most one LOST event per frame left out and one
   UNDERRUN per frame aborted (``INFO`` an aborted frame's 0-based number);
   frames left out plus frames aborted, less the LOST and UNDERRUN events

@@ -69,21 +69,27 @@ def compare_rx(c, exp, got, fails):
         fails.append('channel %d: expected %d receive frames got %d' % (c, len(exp), len(got)))
 
 
-STATUS_OVERRUN, STATUS_ERR = 1 << 20, 1 << 30
+STATUS_LEN_VIOL, STATUS_OVERRUN, STATUS_ERR = 1 << 19, 1 << 20, 1 << 30
 
 
-def rx_cut_matches(e, g):
+def rx_cut_matches(e, g, fcs):
     """g is frame e, or e cut by OVERRUN: the octets of the whole words stored before the
-    region filled (architecture.rst, Pool writes), the other status bits unchanged."""
+    region filled (architecture.rst, Pool writes), the other status bits unchanged, but
+    LEN_VIOL where fewer than FCS + 1 octets were stored (registers.rst leaves open whether
+    its "shorter than FCS + 1 octets" counts the frame's octets or those stored)."""
     if e['status'] == g['status'] and e['data'] == g['data']:
         return True
     n = g['status'] & 0x3FFF
     want = (e['status'] & ~0x3FFF) | STATUS_OVERRUN | STATUS_ERR
-    return (g['status'] & ~0x3FFF) == want and n < (e['status'] & 0x3FFF) and n % 4 == 0 \
+    have = g['status'] & ~0x3FFF
+    if n < fcs // 8 + 1:
+        have &= ~STATUS_LEN_VIOL
+        want &= ~STATUS_LEN_VIOL
+    return have == want and n < (e['status'] & 0x3FFF) and n % 4 == 0 \
         and g['data'] == e['data'][:n]
 
 
-def compare_rx_lossy(c, exp, got, fails):
+def compare_rx_lossy(c, exp, got, fails, fcs=16):
     """Where the timing decides which frames are LOST: the ring, from index 0, holds the
     offered frames in line order with some left out, each exact or cut by OVERRUN.
     Returns the number returned."""
@@ -93,7 +99,7 @@ def compare_rx_lossy(c, exp, got, fails):
         if g['index'] != n:
             fails.append('channel %d frame %d: ring index %d' % (c, n, g['index']))
             break
-        while k < len(exp) and not rx_cut_matches(exp[k], g):
+        while k < len(exp) and not rx_cut_matches(exp[k], g, fcs):
             k += 1
         if k == len(exp):
             fails.append('channel %d frame %d (status %08x, %s): not one of the frames offered '
@@ -687,7 +693,7 @@ def check(case, rundir, write_decoded=True, parts=('rx', 'tx', 'events', 'figure
         g = parse_rx(read_lines(os.path.join(out, 'rx_ch%d.txt' % c)) or [])
         bound = info.get('rx_bounds', {}).get(str(c))
         if lossy:
-            rx_lost[c] = len(e) - compare_rx_lossy(c, e, g, fails)
+            rx_lost[c] = len(e) - compare_rx_lossy(c, e, g, fails, info['rx_fcs'][str(c)])
         elif bound:
             ring_n[c] = compare_rx_bounded(c, e, g, bound, fails)
         else:

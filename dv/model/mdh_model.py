@@ -122,6 +122,7 @@ def write(g, outdir):
         # frames LOST, cut by OVERRUN or aborted by UNDERRUN where the timing decides, each
         # one an event written or counted (mdh_check.check_accounting)
         info['loss_accounting'] = True
+        info['rx_fcs'] = {str(c): sc.chans[c]['rx']['fcs'] for c in rx_chans}
     if sc.tx_spread:
         # a channel mapped on several highways: its own line is not checked
         info['tx_unchecked'] = [sc.tx_spread['chan']]

@@ -836,6 +836,8 @@ def loss_accounting_checks():
             (got((5, data[0]), (7, data[2])), 2, True),
             (got((cut | 4, data[1][:4]), (7, data[2])), 2, True),
             (got((cut, b''),), 1, True),
+            (got((cut | 1 << 19, b''),), 1, True),                 # LEN_VIOL: none stored
+            (got((cut | 1 << 19 | 4, data[1][:4]),), 1, False),    # four stored
             (got((7, data[2]), (5, data[0])), 2, False),            # out of order
             (got((cut | 5, data[1][:5]),), 1, False),               # not whole words
             (got((9, data[1][:8] + b'\0'),), 1, False),             # changed octet
