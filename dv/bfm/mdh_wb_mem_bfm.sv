@@ -1,6 +1,6 @@
 // mdh_wb_mem_bfm.sv: host memory as a Wishbone B4 pipelined slave: STALL with probability p per
-// cycle, in-order answers 0..N clocks after acceptance, ERR by word or rule (answer-all or drop
-// mode), held reads, a checker of the master and its bus abort, counters; mon_* repeat answers.
+// cycle or in set windows, in-order answers 0..N clocks after acceptance, ERR by word or rule
+// (answer-all or drop), held reads, checks of the master and its bus abort; mon_* repeat answers.
 `timescale 1ns / 1ps
 module mdh_wb_mem_bfm #(
   parameter int unsigned AddrW = 32,
