@@ -72,6 +72,7 @@ File               Content
 ``mdh_check.py``   ``check``: decodes ``out/txline_hwy<h>.hex``, compares
 ``selftest.py``    self-tests, including every case file through an ideal device
 ``linedown.py``    transmit line-down cases: fault placement, expected outcome
+``txabort.py``     transmit aborts at one request near a frame's end
 =================  ==============================================================
 
 ``dv/run.py`` runs them: ``selftest``; ``list --config <cfg>``; ``gen <case>
@@ -116,8 +117,8 @@ Conventions of the model where the plan leaves a choice:
 - ``expect/rx_ch<c>.txt`` lines may end ``prefix <n>``: the frame was cut by an
   abort command or a loss of alignment known to one frame; ``LENGTH`` is from n
   to the given value, the data a prefix, the other bits exact.
-- ``tx_ch<c>.txt``: ``ABORT`` is a frame aborted on the line; ``ERROR`` lines
-  from the decoder fail the check. ``expect/check.json`` carries what the check
+- ``tx_ch<c>.txt``: ``ABORT`` is a frame aborted on the line, ``ABORT|<hex>``
+  either outcome; ``ERROR`` lines from the decoder fail the check. ``expect/check.json`` carries what the check
   needs (transmit map with its changes, FCS and ``MIN_FLAGS``, targets).
 - Events compare per (type, dir, channel), in order except CMD_DONE (a stop
   that waits may complete after the next command); LOA, CLK_LOSS and TXF_UFL
@@ -148,6 +149,40 @@ Conventions of the model where the plan leaves a choice:
   start, stop, abort and reset in command order per channel and direction
   (architecture.rst, Commands), and kicks and refused commands, which are posted at once, as a
   multiset.
+- A start on a running channel changes nothing in its engine (architecture.rst,
+  Commands: the start token only leaves STOPPED): the receive ones run is kept,
+  so the zero after five ones is still removed (requirements, framing). A
+  transmit start unparks the DMA as a kick does, so one that finds the ring
+  read whole parks it again and adds a RING_EMPTY.
+- An abort of a transmit frame whose ring the DMA has read whole (it parked on
+  the next descriptor, RING_EMPTY) drops the frames behind it from the pool;
+  they stay owned and go out after the next start, when the ring parks again.
+  ``ring_check`` on such an abort with ``within_us``: after its CMD_DONE the
+  program reads ``TX_TAIL`` and ``TX_DSTAT.HEAD`` at the tail (the frames
+  written back; the head rewound to it) and compares word 1 of each descriptor
+  of the ring: ``OWN`` = 0 before the tail, 1 from it on. ``ring_size`` gives
+  a transmit ring at least that many entries (entries beyond the frames are
+  zero words).
+- Transmit aborts at a request (case key ``tx_abort_at``: chan, ``frame`` k,
+  ``octets`` m), on a channel of one full timeslot with MIN_FLAGS 1, flag idle,
+  ``start_frame``, stuffing-free frames up to k (``nostuff``) and a ring that
+  fits its pool: each request then sends one symbol, so the request of octet j
+  of frame k (data, then FCS) is that of line frame s/8 + j, s the frame's
+  first channel bit as the line-down plan places it. The abort is written at
+  the pulse of the line frame of octet m, so the token lands after the request
+  of octet m-1 (the slot is requested 30 us or more after the pulse). Expected,
+  with n data and F FCS octets: m < n + F (DATA or FCS) the frame cut, 0xFE
+  after its m octets; m = n + F (CLOSE, the closing flag's request) the cut
+  after the FCS or the whole frame (the documents leave it open: the check
+  takes either); m = n + F + 1 (after the closing flag) the whole frame. Each
+  is written back once (FRAME_DONE); the program waits 250 us at most for the
+  abort's CMD_DONE (RESULT 0) and then checks the ring as ``ring_check`` does
+  with the tail at k+1; four line frames after the abort a start and a kick
+  send frames k+1 on, back to back from the second request after the start,
+  once each (``tx_not_before``, ``tx_cut`` with the whole frame allowed in
+  CLOSE). RING_EMPTY: once at the start (the ring is read whole) and once after
+  the restart. Program steps of different aborts and starts closer than
+  350 us are refused, since a CMD_DONE wait would move the next.
 - Where the documents leave the outcome open, ``expect/events.txt`` lists the
   values allowed as ``a/b``, and ``-`` for an event that may be missing
   (``optional_events``): the FRAME_DONE of a frame an abort closes right before
@@ -308,7 +343,8 @@ rx settings           ``fcs`` 16/32, ``max_len``, ``frame_ev``, ``units``,
                       beyond the expected frames: the ring never runs dry),
                       ``frames`` or ``gen``
 tx settings           ``fcs``, ``frame_ev``, ``idle``, ``min_flags``, ``units``,
-                      ``thresh``, ``start_frame``, ``frames`` or ``gen``
+                      ``thresh``, ``start_frame``, ``ring_size``, ``frames`` or
+                      ``gen``
 receive frame         ``len``, ``payload``, ``flags`` before it, ``share_zero``,
                       ``idle_ones``, ``start_frame``, ``gap_frames``,
                       ``abort_after``, ``extra_bits``, ``bad_fcs``, ``raw_bits``
@@ -325,9 +361,10 @@ receive frame         ``len``, ``payload``, ``flags`` before it, ``share_zero``,
                       fraction of that frame, default 0.5), gap_after or
                       after_prev (frames after the channel's previous command
                       in the list; 0: back to back), frames, kick,
-                      within_us}]; ``kick`` false: no kick behind a transmit
-                      start; ``within_us``: a ``V`` line right behind the
-                      command waits at most that long for its CMD_DONE
+                      within_us, ring_check}]; ``kick`` false: no kick behind a
+                      transmit start; ``within_us``: a ``V`` line right behind
+                      the command waits at most that long for its CMD_DONE;
+                      ``ring_check``: then the ring's state after an abort
 ``cmds_all``          the same for every channel
 ``refills``           [{chan, at_frame or gap_after}]: withheld descriptors, kick
 ``bus_errors``        [{dir, chan, kind data/desc/status, frame or at (fraction of
@@ -342,6 +379,8 @@ receive frame         ``len``, ``payload``, ``flags`` before it, ``share_zero``,
                       ``stop`` (loa in the data): a stop while the line is down,
                       the engine skipping the rest of the cut frame, then a start
                       once the skip is surely over (one octet per request)
+``tx_abort_at``       [{chan, frame, octets, restart_after}]: a transmit abort at
+                      the request of that octet of the frame, placed by the model
 ``rx_substitute``     [{hwy, frames [nominal, other], count}]: frames the engine
                       sees as 0xFF while not aligned
 ``prog``              [{frame, hwy, lines}]: more program lines, after the
@@ -526,7 +565,8 @@ directory ``build/<config>/<case>/``.
    the first ``LENGTH`` octets of the buffer.
 
 ``expect/tx_ch<c>.txt`` and ``out/tx_ch<c>.txt``
-   One line per frame: ``<octets hex>`` (payload without FCS). ``out`` comes
+   One line per frame: ``<octets hex>`` (payload without FCS), ``ABORT``, or in
+   ``expect`` the outcomes allowed as ``ABORT|<octets hex>``. ``out`` comes
    from decoding the captured lines with the map; the decoder also prints any
    violation (bad FCS, stuffing, fewer than ``MIN_FLAGS`` flags) as
    ``ERROR ...`` lines.
@@ -779,6 +819,21 @@ Test                        What it shows                                       
 ``cmd_kick_stop``           a receive stop while a frame waits for a descriptor: the        command sequences (D1)
                             refill's kick is not held, the stop completes within 300 us,
                             a later start receives again
+``rx_start_running``        a receive start written to a running channel (slots 0, 3, 6,    commands, framing
+                            9) at seven points of back-to-back frames rich in 0xFF
+                            octets: every frame intact
+``tx_start_running``        the same for a transmit channel: every frame intact on the      commands, framing
+                            line; a start that finds the ring read whole unparks the
+                            DMA, which parks again (RING_EMPTY)
+``tx_abort_parked``         a transmit abort while a sent frame is still to be written      commands (transmit abort)
+                            back and the ring is parked (RING_EMPTY), 0, 1 and 2 frames
+                            behind it in the pool: written back, CMD_DONE within 250 us,
+                            tail, head and OWN at the tail; the rest after a start
+``tx_abort_frame_end``      on one-slot channels an abort in the request of each of the     commands (transmit abort)
+                            last data octets, each FCS octet (FCS-16, FCS-32), the
+                            closing flag (CLOSE: cut or sent, either allowed) and the
+                            request after it: every frame written back once, none sent
+                            twice after the next start, a cut frame ends in an abort
 ``evq_enable``              ``EQ_BASE`` and ``EQ_SIZE`` writes answer ERR while             event queue enable (E1, E2)
                             ``CTRL.EQ_EN`` = 1; with ``EQ_EN`` = 0 no event is written,
                             ``EQ_LOST`` counts them, one OVERFLOW with the count after

@@ -215,6 +215,7 @@ def expand(name, config, raw=None):
     sc.tx_wb_bounds = {}
     sc.underruns = spec.get('underruns', [])
     sc.line_downs = [dict(x) for x in spec.get('line_downs', [])]
+    sc.tx_abort_at = [dict(x) for x in spec.get('tx_abort_at', [])]
     sc.refills = spec.get('refills', [])
     sc.rx_substitute = spec.get('rx_substitute', [])
     sc.map_busy_probe = spec.get('map_busy_probe', False)

@@ -1025,6 +1025,10 @@ class TxTimeline:
                              'epoch': self.epoch, 's': s, 'e': e, 'wb': True})
         self.free = e
 
+    def returned(self):
+        """Descriptors of the current ring epoch written back so far (the tail)."""
+        return sum(1 for it in self.out if it['epoch'] == self.epoch and it['wb'])
+
     def in_flight(self, t):
         if self.sched and self.sched[0][1] <= t < self.sched[0][2]:
             return self.sched[0]
@@ -1119,6 +1123,7 @@ class TxTimeline:
                     self.reset(t, cmd.get('frames_bytes', []))
                 else:
                     self.abort_stop(t)
+                    cmd['tail_after'] = self.returned()
             elif self.held is None:
                 self.held = cmd
                 cmd['held'] = True
@@ -1151,7 +1156,12 @@ class TxTimeline:
     def _apply(self, cmd, t):
         op = cmd['op']
         if op == 'start':
-            if not self.running and not self.queue:
+            if self.running:
+                # the DMA unparks as for a kick (architecture.rst, Commands): a ring read
+                # whole parks again and posts RING_EMPTY
+                self.kick(t)
+                return t
+            if not self.queue:
                 raise CaseError('tx start on channel %d with nothing to send: the start '
                                 'and its kick park on the empty ring; not modelled'
                                 % self.o['chan'])
@@ -1160,6 +1170,7 @@ class TxTimeline:
             return self.stop(t)
         elif op == 'abort':
             self.abort(t)
+            cmd['tail_after'] = self.returned()
         elif op == 'reset':
             self.reset(t, cmd.get('frames_bytes', []))
         else:
@@ -1229,8 +1240,10 @@ class TxTimeline:
         if not self.running:
             return                  # after a stop, abort or reset: nothing in flight
         cur = self._check_margin(t, False)
-        if cur and len(self.sched) == 1 and self.dma_parked(t):
-            self.dry.append(cur[1])
+        if self.sched and self.dma_parked(t):
+            # the DMA read every frame into the pool, found the next descriptor not owned and
+            # parked (RING_EMPTY), before the abort dropped the frames behind the current one
+            self.dry.append(self.sched[0][1])
         if cur:
             self.sched.pop(0)
             self.out.append({'kind': 'abort', 'payload': self.ring[cur[0]], 'index': cur[0],
@@ -1361,6 +1374,8 @@ def tx_expect(sc):
     case_stops = list(sc.clk_stops)     # the framer's; line-downs add their own
     import linedown     # it builds on this module, so it is loaded here
     events.extend(linedown.apply(sc, timelines))
+    import txabort
+    txabort.apply(sc, timelines)
     events.extend(tx_clk_stops(sc, timelines, case_stops))
     stops = {}      # per channel its latest stop
     held = {}       # per channel the latest time a command was held behind a stop to
@@ -1627,8 +1642,14 @@ def tx_underruns(sc, timelines):
 
 
 def tx_items_lines(tl, items=None):
-    return ['ABORT' if it['kind'] == 'abort' else bytes(it['payload']).hex()
-            for it in (tl.out if items is None else items)]
+    """Expected transmit lines; an item the documents leave open (alt) lists both."""
+    out = []
+    for it in (tl.out if items is None else items):
+        line = 'ABORT' if it['kind'] == 'abort' else bytes(it['payload']).hex()
+        if it.get('alt'):
+            line = 'ABORT|' + bytes(it['payload']).hex()
+        out.append(line)
+    return out
 
 
 def synth_tx_stream(sc, tl, nbits):

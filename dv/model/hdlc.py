@@ -302,8 +302,10 @@ class Receiver:
     def command(self, op, index):
         """Command token at stream index (applied before that bit)."""
         if op == 'start':
-            self.ones = 0
+            # a start on a running channel changes nothing: the ones run is kept, so a
+            # stuffed zero after it is still removed (requirements, framing)
             if self.state == STOPPED:
+                self.ones = 0
                 self.state = HUNT
                 self.hold = self.hold_n = 0
                 self._clear()

@@ -140,7 +140,8 @@ def plan_memory(sc, mem, rx_rings, tx_timelines):
         lists = [list(tl.tx['frames'])] + [cmd.get('frames_bytes', []) for cmd in sc.cmds
                                            if cmd['chan'] == c and cmd.get('dir') == 'tx'
                                            and cmd['op'] == 'reset']
-        log2 = ring_log2(max(len(r) for r in lists))
+        # ring_size: descriptors beyond the frames, so the ring parks on one not owned
+        log2 = ring_log2(max([len(r) for r in lists] + [tl.tx.get('ring_size') or 0]))
         if log2 > 12:
             raise CaseError('transmit ring of channel %d too long' % c)
         ring = mem.alloc(8 << log2, 8)
@@ -371,6 +372,11 @@ def commands(sc, groups, rx_plan, tx_plan, tx_timelines, events):
             if isinstance(info, tuple) or res == 2:
                 raise CaseError('within_us on a command whose outcome is open or refused')
             wait_done(g, d, c, cmd['within_us'])
+            if cmd.get('ring_check'):
+                if d != 'tx' or op != 'abort':
+                    raise CaseError('ring_check after a transmit abort only')
+                g['lines'].extend(tx_ring_state(c, tx_plan[c], epochs.get((c, d), 0),
+                                                cmd['tail_after']))
         if d == 'tx' and op == 'start' and cmd.get('kick', True) and res != 2:
             if cmd.get('held'):
                 # held behind a stop: kick after the stop's end, if the start ran
@@ -408,6 +414,19 @@ def commands(sc, groups, rx_plan, tx_plan, tx_timelines, events):
         g['lines'][i] = 'V %d %d %d %04x %d %d' % (EV_CMD_DONE, ev[1], ev[2], ev[3], n, us)
 
 
+def tx_ring_state(c, p, epoch, tail):
+    """Checks of a transmit ring once an abort's CMD_DONE is in (architecture.rst, Commands:
+    the DMA has written back the sent frames and rewound the head to the tail): TX_TAIL and
+    TX_DSTAT.HEAD at the tail, the descriptors before it returned (OWN = 0), the later frames'
+    still owned."""
+    size = 1 << p['log2']
+    lines = ['R %05x %08x 00000fff' % (DMA_STAT + 16 * c + TX_TAIL, tail % size),
+             'R %05x %08x 00000fff' % (DMA_STAT + 16 * c + 4, tail % size)]
+    for i in range(len(p['bufs'][epoch])):
+        lines.append('C %08x %08x %08x' % (p['ring'] + 8 * i + 4, OWN if i >= tail else 0, OWN))
+    return lines
+
+
 def line_down_program(sc, groups, tx_plan, events):
     """Steps of the line-down plans (linedown.py) on a highway's frame pulses:
     transmit commands, waits, and checks of the state a stop leaves."""
@@ -432,6 +451,8 @@ def line_down_program(sc, groups, tx_plan, events):
                 elif act[0] == 'tx_tail':
                     g['lines'].append('R %05x %08x 00000fff' % (DMA_STAT + 16 * c + TX_TAIL,
                                                                 act[1]))
+                elif act[0] == 'ring_state':
+                    g['lines'].extend(tx_ring_state(c, p, 0, act[1]))
                 elif act[0] == 'owned':
                     for i in range(len(p['bufs'][0])):
                         g['lines'].append('C %08x %08x %08x' % (p['ring'] + 8 * i + 4, OWN, OWN))

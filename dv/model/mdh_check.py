@@ -112,8 +112,9 @@ def compare_tx(c, exp, got, fails):
         fails.append('channel %d transmit: %s' % (c, e))
     got = [g for g in got if not g.startswith('ERROR')]
     for n, (e, g) in enumerate(zip(exp, got)):
-        if e == g:
-            continue
+        if g in e.split('|'):
+            continue                # one of the outcomes allowed
+        e = e.split('|')[-1]        # a frame that matches none: against the whole frame
         if 'ABORT' in (e, g):
             fails.append('channel %d frame %d: expected %s got %s'
                          % (c, n, 'abort' if e == 'ABORT' else 'frame',
@@ -148,6 +149,8 @@ def compare_tx_cut(c, frames, cuts, not_before, fails):
             fails.append('channel %d frame %d starts at channel bit %d, the model placed it at '
                          '%d: the line loss did not fall in its %s'
                          % (c, n, g.first, cut['first'], cut['at']))
+        elif g.kind == 'close' and g.octets.hex() == cut.get('whole'):
+            pass                    # the documents allow the whole frame here
         elif g.kind == 'close' or g.octets.hex() != cut['octets']:
             fails.append('channel %d frame %d: expected an abort after %d octets (line lost in '
                          'its %s), got %s of %d octets %s'

@@ -128,7 +128,7 @@ def write(g, outdir):
         # FRAME_DONEs fenced on failed or cancelled writes: more holes (check_fence_figures)
         info['ev_fence'] = sc.ev_fence
         info['bus_error_count'] = len(sc.bus_errors)
-    if sc.underruns or sc.line_downs or sc.bus_errors:
+    if sc.underruns or sc.line_downs or sc.bus_errors or sc.tx_abort_at:
         # transmit write-backs (out/status_wr.txt 't' lines): every frame sent or
         # aborted by underrun returns its descriptor, in ring order, OWN = 0 and
         # bits [30:24] = 0 (only byte 3 is written)
@@ -136,8 +136,8 @@ def write(g, outdir):
             raise cases.CaseError('checked write-backs and an abort and reset back to back')
         info['tx_wb'] = {str(c): [it['index'] for it in tl.out if it['wb']]
                          for c, tl in sorted(g.timelines.items())}
-    if sc.line_downs:
-        # frames cut by a line loss (frame number on the line, first bit after
+    if sc.line_downs or sc.tx_abort_at:
+        # frames cut by a line loss or an abort command (frame number on the line, first bit after
         # its opening flag, octets before the abort) and frames that must not
         # start before a channel bit (line or channel back)
         info['tx_cut'] = {str(c): v for c, v in sorted(sc.tx_cut.items())}

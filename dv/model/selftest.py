@@ -698,6 +698,55 @@ def tx_line_down_check_catches():
 
 
 @test
+def tx_abort_at_requests():
+    """Aborts at one request near a frame's end (txabort.py): DATA and FCS cut the frame after
+    its octets so far, CLOSE allows the cut or the whole frame, after the closing flag the frame
+    is whole; each is written back once, in ring order, and the frames behind it follow the
+    restart. The checker takes both CLOSE outcomes and fails a CLOSE frame that goes out whole
+    and again after the restart."""
+    tmp = tempfile.mkdtemp(prefix='mdh_selftest_')
+    name = 'tx_abort_frame_end'
+    try:
+        g = mdh_model.generate(name, 'minimal', tmp)
+        lines, streams = emulate(g, tmp)
+        assert mdh_check.check(name, tmp, write_decoded=False)[0]
+        close = None
+        for ab in g.sc.tx_abort_at:
+            c, k, m = ab['chan'], ab['frame'], ab['octets']
+            tl = g.timelines[c]
+            n = len(tl.ring[k]) + tl.tx['fcs'] // 8
+            it = tl.out[k]
+            assert [x['index'] for x in tl.out] == list(range(len(tl.ring)))
+            assert all(x['wb'] for x in tl.out) and len(tl.dry) == 1 + (k + 1 < len(tl.ring))
+            assert (it['kind'] == 'frame') == (m == n + 1) and bool(it.get('alt')) == (m == n)
+            if it['kind'] == 'abort':
+                assert len(it['cut_bits']) == 8 * m + 8 and it['e'] == it['s'] + 8 * m
+            if m == n and k + 1 < len(tl.ring):
+                close = (c, k)
+        assert close, 'no CLOSE abort with frames behind it'
+        c, k = close
+        tl = g.timelines[c]
+        h = g.sc.tx_hwy[c]
+        keep = list(tl.out)
+        whole = dict(keep[k], kind='frame')
+        del whole['cut_bits']
+        # the frame again after the restart, the later ones behind it
+        shift = tl.nbits(tl.ring[k]) + 8
+        again = [dict(whole, s=keep[k + 1]['s'], e=keep[k + 1]['s'] + shift)] + \
+            [dict(x, s=x['s'] + shift, e=x['e'] + shift) for x in keep[k + 1:]]
+        for out, want in ((keep[:k] + [whole] + keep[k + 1:], True),
+                          (keep[:k] + [whole] + again, False)):
+            tl.out = out
+            bad, _ = expect.synth_tx_lines(g.sc, g.timelines, g.sc.nframes + 16)
+            write_hex(os.path.join(tmp, 'out', 'txline_hwy%d.hex' % h), bad[h])
+            ok, text = mdh_check.check(name, tmp, write_decoded=False, parts=('tx',))
+            assert ok == want, text
+        tl.out = keep
+    finally:
+        shutil.rmtree(tmp, ignore_errors=True)
+
+
+@test
 def tx_clk_stop_expectation():
     # highway 1's clock stops before frame 30: the transmit frame in DATA on each of
     # its channels aborts with one UNDERRUN (its sent number) and is written back; the
