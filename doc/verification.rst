@@ -183,6 +183,19 @@ Conventions of the model where the plan leaves a choice:
   CLOSE). RING_EMPTY: once at the start (the ring is read whole) and once after
   the restart. Program steps of different aborts and starts closer than
   350 us are refused, since a CMD_DONE wait would move the next.
+- Descriptors given again (``rearm``; registers.rst lets software give a
+  returned descriptor at once). Transmit: a full ring of 2^k frames, and the
+  ``rearm`` frames go to the descriptors in ring order as they return, so the
+  channel sends the ring's frames and then these, back to back, each written
+  back with its descriptor's index; the DMA holds a current and a next
+  descriptor only, so with a pool of a few frames it reads a descriptor again
+  long after software gave it. Receive: the ring has half the channel's frames
+  (2 * 2^k) and each descriptor is given a new buffer once; the check takes
+  ``out/rearm_rx.txt`` and then the ring dump as the channel's frames. The
+  program gives them with ``A`` lines in the setup; the target ``rearms``
+  counts them all, and ``tb_errors`` holds the memory's flag of a block write
+  over a descriptor software gave again before the block read it. Channels
+  with re-armed descriptors have no commands, resets or bus errors.
 - Where the documents leave the outcome open, ``expect/events.txt`` lists the
   values allowed as ``a/b``, and ``-`` for an event that may be missing
   (``optional_events``): the FRAME_DONE of a frame an abort closes right before
@@ -341,10 +354,12 @@ rx settings           ``fcs`` 16/32, ``max_len``, ``frame_ev``, ``units``,
                       ``thresh``, ``buf`` (SIZE), ``idle`` flags/ones, ``unused``
                       ones/random, ``desc_limit``, ``spare`` (owned descriptors
                       beyond the expected frames: the ring never runs dry),
+                      ``rearm`` (true: each descriptor given again once),
                       ``frames`` or ``gen``
 tx settings           ``fcs``, ``frame_ev``, ``idle``, ``min_flags``, ``units``,
                       ``thresh``, ``start_frame``, ``ring_size``, ``frames`` or
-                      ``gen``
+                      ``gen``, ``rearm`` (frames software gives to returned
+                      descriptors)
 receive frame         ``len``, ``payload``, ``flags`` before it, ``share_zero``,
                       ``idle_ones``, ``start_frame``, ``gap_frames``,
                       ``abort_after``, ``extra_bits``, ``bad_fcs``, ``raw_bits``
@@ -499,6 +514,13 @@ does not depend on process order.
      [lo, hi) is answered ``cycles`` later than drawn; answers stay in order,
      so every later answer waits too. Each window fires once
      (``holds_fired``).
+   - Software's writes (``host_write``, a descriptor given again): each word is
+     remembered until the master reads it, and a master write to it before
+     then is flagged, since it undoes what software wrote. ``rearm_window``
+     counts the times a software write and a master write to the same word
+     whose answer was lost (dropped after an ERR, or at a bus abort) meet
+     before the master has read the word: the window in which a write issued
+     again would land on the new descriptor.
    - Checks of the master: STB only with CYC; a stalled request keeps STB, WE,
      ADR, SEL and, on writes, DAT (after an ERR the master may withdraw it);
      CYC held while answers are due, except after an ERR in the cycle (the
@@ -546,6 +568,12 @@ directory ``build/<config>/<case>/``.
    - ``P <addr> <data> <mask> <us>``: read every microsecond until the value
      matches under mask; an error if it does not within ``us``;
    - ``X <us>``: ``rst_ni`` low for the given microseconds (framers running);
+   - ``A <addr> <word0> <word1>``: software gives the descriptor at ``addr``
+     again once it is returned: when the harness reads ``OWN`` = 0 in its word
+     1 it writes word 0 and word 1 into host memory ``+rearm_delay`` core
+     clocks later (not over the bus); entries of one descriptor are taken in
+     program order, one per return. A receive descriptor's status and data go
+     to ``out/rearm_rx.txt`` first, as software reads them;
    - ``E``: end of program (the harness then drains for ``drain_us`` and
      dumps).
 
@@ -630,7 +658,7 @@ plusarg given again on the command line replaces a single-valued setting and
 adds to a repeatable one (the command line shows only the first of each).
 Defaults: ``stall`` 0, ``ack_min`` = ``ack_max`` = 1, ppm and phase 0,
 ``drain_us`` 500, ``seed`` 1, ``eq_size`` 4; no event queue and no ring unless
-given. Four plusargs are added to the documented set:
+given. Five plusargs are added to the documented set:
 
 ==========================  ================================================================
 Plusarg                     Meaning
@@ -642,6 +670,8 @@ Plusarg                     Meaning
 ``+hold=<lo>:<hi>:<n>``     the first read of a word in [lo, hi) (byte addresses, hex) is
                             answered n core cycles late (repeatable)
 ``+reset_us=<n>``           power-on reset length (default 2)
+``+rearm_delay=<n>``        core clocks from reading ``OWN`` = 0 to giving the descriptor
+                            again (``A`` lines; default 8)
 ==========================  ================================================================
 
 Program lines:
@@ -671,6 +701,8 @@ File                   Lines
                        write to word 1 of a ring entry with ``OWN`` = 0 (receive status;
                        transmit write-back, of which only byte 3 is meaningful), timed at
                        the edge that samples its ACK
+``rearm_rx.txt``       ``<chan> <index> <status hex> <data hex>``: a returned receive
+                       descriptor as software read it before giving it again (``A``)
 =====================  ==================================================================
 
 Details of the documented files:
@@ -711,6 +743,7 @@ Extra keys: ``offered_beats``, ``stalled_beats``, ``status_writes``,
 answers the master saw), ``err_rules_fired``, ``same_clock_answers``,
 ``aborted_answers``, ``dropped_after_err``, ``ev_slots`` and ``ev_err_slots``
 (event writes answered, of them ERR), ``holds_fired`` (held reads that fired),
+``rearms`` (``A`` entries carried out), ``rearm_window`` (the memory's count),
 ``resets`` (``X`` lines), ``rst_assert_ns`` and ``rst_release_ns`` (the last
 ``X``), ``tb_errors``. After the drain the harness reads ``EQ_PROD``,
 ``EQ_LOST`` and ``IRQ_STATUS``: ``eq_prod``, ``eq_prod_gap`` (``EQ_PROD`` minus
@@ -750,7 +783,11 @@ It prints ``PASS tb_bfm_selftest``, or exits non-zero, and checks:
   withdrawn after an ERR is not; in drop mode the beat of the ERR clock is
   performed but not answered, CYC kept high after the ERR is legal, a beat
   offered after it is flagged and not performed, and the next cycle is
-  answered.
+  answered;
+- software's writes: a master write over one not read since is flagged, one
+  after the master read the word is not; a write whose answer was lost at an
+  ERR in drop mode, then software's write to that word, counts once in
+  ``rearm_window``, and the write issued again is flagged.
 
 What has run: the self-test, and the harness in both configurations against a
 stub of ``mdh_top`` (idle; and with the transmit line echoing the receive line
@@ -796,6 +833,15 @@ Test                        What it shows                                       
                             ``_drop``: in drop mode
 ``bus_err_many``            over 1,000 ERRs (line-card) on random transfers of half the     error isolation, bus abort
                             channels and on event writes, drop mode, latency 0..3
+``rearm_wb_bus_abort``      drop mode, answers 20..28 clocks late, BUS_TIMEOUT 40: a        bus abort, error isolation
+                            write-back gets ERR while another channel's, a few clocks
+                            behind it (highway 50 ns later), is performed unanswered;
+                            software gives each returned descriptor a new frame at once:
+                            no block write over it before the block read it, every new
+                            frame sent
+``rearm_status_bus_abort``  the same for receive status writes (the erring channel has      bus abort, error isolation
+                            FRAME_EV 0, so no event is fenced between the two status
+                            writes); every frame of both laps received
 ``cmd``                     start, stop, abort, reset per direction with frames in          commands
                             flight, back to back
 ``cmd_pairs_rx_gap``,       (line-card) every ordered pair of start, stop, abort, reset     command sequences

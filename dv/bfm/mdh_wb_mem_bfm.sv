@@ -1,6 +1,7 @@
 // mdh_wb_mem_bfm.sv: host memory as a Wishbone B4 pipelined slave: STALL with probability p per
 // cycle, in-order answers 0..N clocks after acceptance, ERR by word or rule (answer-all or drop
-// mode), held reads, a checker of the master and its bus abort, counters; mon_* repeat answers.
+// mode), held reads, a checker of the master and its bus abort, software writes that no master
+// write may undo, counters; mon_* repeat answers.
 `timescale 1ns / 1ps
 module mdh_wb_mem_bfm #(
   parameter int unsigned AddrW = 32,
@@ -76,6 +77,15 @@ module mdh_wb_mem_bfm #(
   bit hold_done[$];
   int unsigned holds_fired = 0;
   logic [31:0] mem[word_addr_t];
+  // Software's own writes (host_write): the cycle of each, until the master reads the word; a
+  // master write before that undoes what software wrote, and is flagged.
+  longint unsigned host_written[word_addr_t];
+  // Writes performed whose answer was lost (dropped after an ERR, or at a bus abort), until the
+  // master writes the word again: a re-issue may still come.
+  bit lost_write[word_addr_t];
+  // Software writes and lost answers of the master's writes meeting on one word before the
+  // master read it: the window in which a re-issued write would undo software's.
+  longint unsigned rearm_window = 0;
 
   // Counters since reset release.
   longint unsigned cycles = 0;
@@ -164,6 +174,13 @@ module mdh_wb_mem_bfm #(
 
   function automatic void preload(logic [AddrW-1:0] adr, logic [31:0] dat);
     mem[adr[AddrW-1:2]] = dat;
+  endfunction
+
+  // Software writes a word (a descriptor it gives again).
+  function automatic void host_write(logic [AddrW-1:0] adr, logic [31:0] dat);
+    mem[adr[AddrW-1:2]] = dat;
+    host_written[adr[AddrW-1:2]] = cycles;
+    if (lost_write.exists(adr[AddrW-1:2])) rearm_window++;
   endfunction
 
   function automatic logic [31:0] peek(logic [AddrW-1:0] adr);
@@ -255,6 +272,15 @@ module mdh_wb_mem_bfm #(
     if (r.err && r.rule >= 0 && rule_count[r.rule] != 0) rule_left[r.rule]++;
   endfunction
 
+  // An answer the master will never see: its ERR is given again, its write stays performed.
+  function automatic void lose(rsp_t r);
+    unsee(r);
+    if (r.we && !r.err) begin
+      if (host_written.exists(r.adr[AddrW-1:2])) rearm_window++;
+      lost_write[r.adr[AddrW-1:2]] = 1'b1;
+    end
+  endfunction
+
   // Index of an unfired hold window holding this read, or -1.
   function automatic int hold_of(bit we, logic [AddrW-1:0] adr);
     if (we) return -1;
@@ -279,12 +305,22 @@ module mdh_wb_mem_bfm #(
     r.dat  = dat;
     r.due  = 0;
     if (!r.err && we) begin
+      if (host_written.exists(w)) begin
+        fail($sformatf(
+             "write to 0x%08x undoes software's write of cycle %0d (not read since)",
+             adr,
+             host_written[w]
+             ));
+        host_written.delete(w);
+      end
+      lost_write.delete(w);
       old = mem.exists(w) ? mem[w] : 32'h0;
       for (int b = 0; b < 4; b++) begin
         if (sel[b]) old[8*b+:8] = dat[8*b+:8];
       end
       mem[w] = old;
     end else if (!r.err) begin
+      host_written.delete(w);
       if (!mem.exists(w)) uninit_reads++;
       r.dat = mem.exists(w) ? mem[w] : 32'h0;
     end
@@ -406,8 +442,8 @@ module mdh_wb_mem_bfm #(
                ));
         end
         abort_low = err_before && (outstanding != 0 || owed != 0);
-        if (cur_valid) unsee(cur);
-        foreach (rsp_q[i]) unsee(rsp_q[i]);
+        if (cur_valid) lose(cur);
+        foreach (rsp_q[i]) lose(rsp_q[i]);
         aborted += outstanding;
         rsp_q.delete();
         outstanding = 0;
@@ -482,7 +518,7 @@ module mdh_wb_mem_bfm #(
       end
       // Drop mode: an ERR ends the slave side of the cycle; nothing due is answered.
       if (seen && cur.err && err_drop && wb_cyc_i) begin
-        foreach (rsp_q[i]) unsee(rsp_q[i]);
+        foreach (rsp_q[i]) lose(rsp_q[i]);
         dropped += outstanding;
         owed += outstanding;
         rsp_q.delete();

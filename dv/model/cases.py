@@ -216,6 +216,7 @@ def expand(name, config, raw=None):
     sc.underruns = spec.get('underruns', [])
     sc.line_downs = [dict(x) for x in spec.get('line_downs', [])]
     sc.tx_abort_at = [dict(x) for x in spec.get('tx_abort_at', [])]
+    sc.rx_lap = {}        # receive channels whose descriptors software gives again
     sc.refills = spec.get('refills', [])
     sc.rx_substitute = spec.get('rx_substitute', [])
     sc.map_busy_probe = spec.get('map_busy_probe', False)
@@ -290,6 +291,9 @@ def expand(name, config, raw=None):
         if o['tx'] is not None:
             o['tx']['frames'] = tx_frames(o, o['tx'].get('frames'), traffic.get('tx'), sc, rng)
             o['tx']['reinit'] = None
+            # frames software gives to the descriptors as they return, in ring order
+            o['tx']['rearm_frames'] = (tx_frames(o, o['tx']['rearm'], None, sc, rng)
+                                       if o['tx'].get('rearm') else [])
     sc.cmds = [dict(x) for x in spec.get('cmds', [])]
     for tmpl in spec.get('cmds_all', []):
         for c, o in sorted(sc.chans.items()):

@@ -883,10 +883,13 @@ def rx_expect(sc, decoded, alt=None, cuts=None, unsure=None):
                           'rx' if last else None)
                 fenced_holes(sc, 0, c, 'rx' if last else None, plan['queued'],
                              (plan['lo'], plan['hi']), plan['t'])
+        lap = rx_lap(sc, c, epochs, n_epochs)
         rings[c] = []
         for e in range(n_epochs):
             ents = []
             for idx, en in enumerate(epochs.get(e, [])):
+                if lap:
+                    idx %= lap
                 f = en['f']
                 length = len(en['octets'])
                 lv = f['len_viol']
@@ -908,6 +911,22 @@ def rx_expect(sc, decoded, alt=None, cuts=None, unsure=None):
     return rings, events
 
 
+def rx_lap(sc, c, epochs, n_epochs):
+    """Descriptors of a receive ring that software gives again (rx rearm): half the frames,
+    each descriptor returned twice; None without rearm."""
+    if not sc.chans[c]['rx'].get('rearm'):
+        return None
+    n = len(epochs.get(0, []))
+    lap = n // 2
+    if n_epochs > 1 or n != 2 * lap or lap < 2 or lap & (lap - 1) or \
+            sc.chans[c]['rx']['desc_limit'] is not None or sc_rx_cmds(sc, c) or \
+            any(b['dir'] == 'rx' and b['chan'] == c for b in sc.bus_errors):
+        raise CaseError('rx channel %d: re-armed descriptors need 2 * 2^k frames, no commands, '
+                        'resets, bus errors or withheld descriptors' % c)
+    sc.rx_lap[c] = lap
+    return lap
+
+
 # --- transmit ------------------------------------------------------------------------
 
 class TxTimeline:
@@ -921,7 +940,9 @@ class TxTimeline:
         self.cap = sc.tx_cap[o['chan']]
         self.mf = max(1, self.tx['min_flags'])
         self.region_bytes = 16 * self.tx['units']
-        self.ring = list(self.tx['frames'])
+        # re-armed descriptors (tx rearm) carry the frames after the first lap
+        self.lap = len(self.tx['frames']) if self.tx.get('rearm_frames') else None
+        self.ring = list(self.tx['frames']) + list(self.tx.get('rearm_frames', []))
         self.epoch = 0
         self.queue = list(range(len(self.ring)))
         self.sched = []
@@ -1014,14 +1035,15 @@ class TxTimeline:
             self._sent(i, s, e)
 
     def _sent(self, i, s, e):
+        index = i % self.lap if self.lap else i
         if self.epoch == 0 and i in self.underrun:
             # underrun: the abort on the line after the octets present; the frame
             # counts as sent and its descriptor is written back
-            self.out.append({'kind': 'abort', 'payload': self.ring[i], 'index': i,
+            self.out.append({'kind': 'abort', 'payload': self.ring[i], 'index': index,
                              'epoch': self.epoch, 's': s, 'e': e, 'wb': True,
                              'prefix': self.underrun[i]})
         else:
-            self.out.append({'kind': 'frame', 'payload': self.ring[i], 'index': i,
+            self.out.append({'kind': 'frame', 'payload': self.ring[i], 'index': index,
                              'epoch': self.epoch, 's': s, 'e': e, 'wb': True})
         self.free = e
 
@@ -1091,6 +1113,9 @@ class TxTimeline:
         Other commands complete at once here, but may still run when the next
         one of the same program group arrives. A kick is never held."""
         op = cmd['op']
+        if self.lap:
+            raise CaseError('tx %s on channel %d with re-armed descriptors: not modelled'
+                            % (op, self.o['chan']))
         self.flush(t)
         if self.start_kick is not None:
             raise CaseError('tx %s on channel %d after a start held behind a stop: not '
@@ -1410,8 +1435,8 @@ def tx_expect(sc):
         tl.finish(tl.cap[sc.nframes - 2])
         errs = [b for b in sc.bus_errors if b['dir'] == 'tx' and b['chan'] == c]
         if errs:
-            if len(errs) > 1 or any(cmd['chan'] == c and cmd.get('dir') == 'tx'
-                                    for cmd in sc.cmds):
+            if len(errs) > 1 or tl.lap or any(cmd['chan'] == c and cmd.get('dir') == 'tx'
+                                              for cmd in sc.cmds):
                 raise CaseError('tx channel %d: one bus error, no commands' % c)
             t = tx_error_plan(sc, tl, errs[0])
             events.append((EV_BUS_ERR, 1, c, BUS_ERR_INFO[errs[0]['kind']], t))

@@ -111,6 +111,16 @@ def tx_ring_lines(prog, p, epoch):
         prog.m_block(addr, words_of(payload))
 
 
+def tx_rearm_lines(prog, p):
+    """The frames software gives to returned descriptors, in ring order: their buffers now,
+    and one A line per frame (the harness writes the descriptor once it reads OWN = 0)."""
+    size = 1 << p['log2']
+    for j, (addr, payload) in enumerate(p['rearm']):
+        prog.m_block(addr, words_of(payload))
+        prog.lines.append('A %08x %08x %08x' % (p['ring'] + 8 * (j % size), addr,
+                                                len(payload) | OWN))
+
+
 def plan_memory(sc, mem, rx_rings, tx_timelines):
     """Rings and buffers per channel and ring epoch (a reset starts one)."""
     rings = {}
@@ -127,7 +137,7 @@ def plan_memory(sc, mem, rx_rings, tx_timelines):
         counts[0] = max(counts[0], sc.rx_ring_need.get(c, 0))
         # spare: owned descriptors beyond the expected frames, so the ring never runs dry
         counts = [n + rx['spare'] for n in counts]
-        log2 = ring_log2(max(counts))
+        log2 = ring_log2(sc.rx_lap.get(c) or max(counts))
         if log2 > 12:
             raise CaseError('receive ring of channel %d too long' % c)
         ring = mem.alloc(8 << log2, 8)
@@ -144,10 +154,15 @@ def plan_memory(sc, mem, rx_rings, tx_timelines):
         log2 = ring_log2(max([len(r) for r in lists] + [tl.tx.get('ring_size') or 0]))
         if log2 > 12:
             raise CaseError('transmit ring of channel %d too long' % c)
+        rearm = tl.tx['rearm_frames']
+        if rearm and (len(lists) > 1 or sc.hw_reset or len(lists[0]) != 1 << log2):
+            raise CaseError('tx channel %d: re-armed descriptors need a full ring (2^k frames) '
+                            'and no reset' % c)
         ring = mem.alloc(8 << log2, 8)
         rings[(c, 'tx')] = (ring, log2)
         tx_plan[c] = {'ring': ring, 'log2': log2,
-                      'bufs': [[(mem.alloc(len(p), 4), p) for p in frames] for frames in lists]}
+                      'bufs': [[(mem.alloc(len(p), 4), p) for p in frames] for frames in lists],
+                      'rearm': [(mem.alloc(len(p), 4), p) for p in rearm]}
     return rings, rx_plan, tx_plan
 
 
@@ -183,8 +198,14 @@ def setup(sc, prog, eq_base, eq_size, rx_plan, tx_plan, tx_timelines, events):
     prog.lines.append('# descriptor rings and transmit frames')
     for c, p in sorted(rx_plan.items()):
         rx_ring_lines(prog, p, sc.chans[c]['rx']['buf_size'], 0, 0, p['limit'])
+        if c in sc.rx_lap:
+            # the second lap's buffers, given as the descriptors return
+            size = sc.chans[c]['rx']['buf_size']
+            for j, addr in enumerate(p['bufs'][0][sc.rx_lap[c]:]):
+                prog.lines.append('A %08x %08x %08x' % (p['ring'] + 8 * j, addr, size | OWN))
     for c, p in sorted(tx_plan.items()):
         tx_ring_lines(prog, p, 0)
+        tx_rearm_lines(prog, p)
     prog.lines.append('# channel configuration')
     channel_config(sc, prog, rx_plan, tx_plan)
     prog.lines.append('# initial map into the shadow copies, then swap')

@@ -596,6 +596,11 @@ def check(case, rundir, write_decoded=True, parts=('rx', 'tx', 'events', 'figure
     for c in info['rx_chans'] if 'rx' in parts else []:
         e = parse_rx(read_lines(os.path.join(exp, 'rx_ch%d.txt' % c)))
         g = parse_rx(read_lines(os.path.join(out, 'rx_ch%d.txt' % c)) or [])
+        if str(c) in info.get('rx_rearm', {}):
+            # the first lap as software read it before giving each descriptor again
+            first = [x.split(None, 1)[1] for x in
+                     read_lines(os.path.join(out, 'rearm_rx.txt')) or [] if int(x.split()[0]) == c]
+            g = parse_rx(first) + g
         bound = info.get('rx_bounds', {}).get(str(c))
         if bound:
             ring_n[c] = compare_rx_bounded(c, e, g, bound, fails)

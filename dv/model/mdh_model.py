@@ -115,6 +115,7 @@ def write(g, outdir):
             'rx_hwy': {str(c): h for c, h in sc.rx_hwy.items()},
             'events': sc.events_mode, 'events_ignore': [list(x) for x in sc.events_ignore],
             'cmd_order': sc.cmd_order,
+            'rx_rearm': {str(c): n for c, n in sc.rx_lap.items()},
             'targets': targets(g)}
     if sc.hw_reset:
         info['hw_reset'] = hw
@@ -200,6 +201,10 @@ def targets(g):
         t.setdefault('underrun', '==%d' % n)
     if g.sc.underruns:
         t.setdefault('holds_fired', '==%d' % len(g.sc.underruns))
+    rearms = sum(len(tl.tx['rearm_frames']) for tl in g.timelines.values()) + \
+        sum(g.sc.rx_lap.values())
+    if rearms:
+        t.setdefault('rearms', '==%d' % rearms)
     holes = len(g.sc.event_error_entries)
     if g.sc.ev_fence:
         # the hole figures depend on the writes that failed or were cancelled: the checker

@@ -973,10 +973,14 @@ def emulate(g, rundir, extra_frames=16):
     sc = g.sc
     out = os.path.join(rundir, 'out')
     os.makedirs(out, exist_ok=True)
-    for c, epochs in g.rings.items():
-        with open(os.path.join(out, 'rx_ch%d.txt' % c), 'w') as fh:
-            for e in epochs[-1]:
-                fh.write('%d %08x %s\n' % (e['index'], e['status'], e['data'].hex()))
+    with open(os.path.join(out, 'rearm_rx.txt'), 'w') as fr:
+        for c, epochs in g.rings.items():
+            lap = sc.rx_lap.get(c, 0)
+            for e in epochs[-1][:lap]:
+                fr.write('%d %d %08x %s\n' % (c, e['index'], e['status'], e['data'].hex()))
+            with open(os.path.join(out, 'rx_ch%d.txt' % c), 'w') as fh:
+                for e in epochs[-1][lap:]:
+                    fh.write('%d %08x %s\n' % (e['index'], e['status'], e['data'].hex()))
     holes = set(sc.event_error_entries)
     # FRAME_DONEs fenced on failed writes, as many as the rings written here leave certain:
     # slots with no write (an event ERR rule on one never fires)
@@ -1004,6 +1008,8 @@ def emulate(g, rundir, extra_frames=16):
         fh.write('busy_pct 20\noverrun 0\nunderrun %d\nlost 0\ntx_ufl 0\ntb_errors 0\n'
                  % sum(1 for ev in g.events if ev[0] == expect.EV_UNDERRUN))
         fh.write('holds_fired %d\n' % len(sc.underruns))
+        fh.write('rearms %d\n' % (sum(len(tl.tx['rearm_frames']) for tl in g.timelines.values())
+                                  + sum(sc.rx_lap.values())))
         fh.write('bus_errors %d\nev_err_slots %d\neq_prod_gap %d\neq_lost %d\nirq_bus_err %d\n'
                  % (len(sc.bus_errors) + err, err, gap, err + gap, bool(err + gap)))
         if sc.hw_reset:
@@ -1071,16 +1077,23 @@ def check_program(g):
     versions = {'rx': {}, 'tx': {}}
     cur_f = {}
     tx_seen = {}
+    rearm_ok = set()
+    for (c, d), (ring, log2) in g.layout['rings'].items():
+        rearm_ok.update(ring + 8 * i for i in range(1 << log2))
     for line in g.prog:
         if line.startswith('#'):
             continue
         p = line.split()
         op = p[0]
-        assert op in ('W', 'WE', 'R', 'M', 'F', 'T', 'Q', 'E', 'C', 'V', 'P', 'X'), line
+        assert op in ('W', 'WE', 'R', 'M', 'F', 'T', 'Q', 'E', 'C', 'V', 'P', 'X', 'A'), line
         if op == 'M':
             a, v = int(p[1], 16), int(p[2], 16)
             assert a % 4 == 0 and a < hostprog.MEM_LIMIT, line
             mem[a] = v
+        elif op == 'A':
+            # a re-arm: an entry of a ring, a buffer given (its frame preloaded), OWN
+            a, w0, w1 = int(p[1], 16), int(p[2], 16), int(p[3], 16)
+            assert w1 >> 31 and a in rearm_ok and w0 >= hostprog.MEM_BASE, line
         elif op in ('WE', 'P', 'X'):
             continue                                  # refused writes, polls, rst_ni
         elif op in ('W', 'R'):
@@ -1096,7 +1109,7 @@ def check_program(g):
                 assert (a - 0x40000) // 32 < C, line
                 cfg[a] = v
             elif op == 'W':
-                assert a <= 0x50, line
+                assert a <= 0x54, line              # up to BUS_TIMEOUT
                 if a == hostprog.REG['CMD']:
                     assert 1 <= v & 7 <= 5 and (v >> 16) < C and not v & ~0x3FF01FF, line
                 if a == hostprog.REG['MAP_SWAP']:
@@ -1163,7 +1176,9 @@ def check_program(g):
         ring, log2 = g.layout['rings'][(c, 'rx')]
         assert cfg[0x40000 + 32 * c + 8] == ring and cfg[0x40000 + 32 * c + 12] == log2
         owned = [i for i in range(1 << log2) if mem.get(ring + 8 * i + 4, 0) >> 31]
-        assert len(owned) >= len(epochs[-1]), 'rx ring of channel %d' % c
+        # with re-armed descriptors each one carries two frames
+        assert len(owned) * (2 if c in sc.rx_lap else 1) >= len(epochs[-1]), \
+            'rx ring of channel %d' % c
     # pools: disjoint regions inside the pool, sizing rule unless the case says
     for d, off in (('rx', 4), ('tx', 0x14)):
         regions = sorted((v & 0x3FF, (v >> 10) & 0x7FF) for a, v in cfg.items()

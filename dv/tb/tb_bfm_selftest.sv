@@ -582,6 +582,50 @@ module tb_bfm_selftest;
     end
   endtask
 
+  // Software's writes (host_write): a master write over one before the master read the word is
+  // flagged, one after a read is not; a write whose answer was lost at an ERR (drop mode) and a
+  // software write to its word count in rearm_window, and the write issued again is flagged.
+  task automatic check_host_writes();
+    int unsigned     base_errors;
+    longint unsigned window0;
+    u_mem_chk.configure(0.0, 1, 1, 9);
+    raw(0, 0, 0, 0);
+    raw(0, 0, 0, 0);
+    base_errors = u_mem_chk.errors;
+    window0 = u_mem_chk.rearm_window;
+    u_mem_chk.host_write(32'h60, 32'h1);
+    u_mem_chk.host_write(32'h64, 32'h1);
+    raw(1, 1, 1, 32'h60);  // flagged: software's write not read since
+    raw(1, 0, 1, 0);
+    raw(0, 0, 0, 0);
+    raw(1, 1, 0, 32'h64);  // the master reads the word ...
+    raw(1, 0, 0, 0);
+    raw(0, 0, 0, 0);
+    raw(1, 1, 1, 32'h64);  // ... then writes it: legal
+    raw(1, 0, 1, 0);
+    raw(0, 0, 0, 0);
+    u_mem_chk.set_err_drop(1'b1);
+    raw(1, 1, 1, 32'h40);  // ERR at the next edge
+    raw(1, 1, 1, 32'h68);  // performed in the ERR clock, its answer lost
+    raw(1, 0, 0, 0);
+    raw(0, 0, 0, 0);
+    raw(0, 0, 0, 0);
+    u_mem_chk.host_write(32'h68, 32'h1);  // software in the window
+    raw(1, 1, 1, 32'h68);  // issued again: flagged
+    raw(1, 0, 1, 0);
+    raw(0, 0, 0, 0);
+    u_mem_chk.set_err_drop(1'b0);
+    if (u_mem_chk.errors - base_errors != 2 || u_mem_chk.rearm_window - window0 != 1) begin
+      fail($sformatf(
+           "software writes: %0d of 2 planted overwrites flagged, window met %0d times of 1",
+           u_mem_chk.errors - base_errors,
+           u_mem_chk.rearm_window - window0
+           ));
+    end else begin
+      $display("selftest: master writes over software's flagged, the window counted");
+    end
+  endtask
+
   ////// Sequence //////
 
   initial begin : main
@@ -610,6 +654,7 @@ module tb_bfm_selftest;
     rst_n = 1'b1;
     check_master_checker();
     check_err_modes();
+    check_host_writes();
     u_mem.add_err_addr(ErrAddr);
     check_memory(AckMin, AckMax, 11);
     check_memory(0, AckMax, 12);

@@ -92,6 +92,7 @@ module tb_mdh_top;
   real rst_assert_ns = 0.0;  // the last X line's reset
   real rst_release_ns = 0.0;
   int unsigned framers_ready = 0;
+  int unsigned rearm_delay = 8;  // core clocks from seeing OWN = 0 to giving the descriptor again
   int unsigned stim_frames_max = 0;
 
   ////// Monitor state //////
@@ -318,6 +319,8 @@ module tb_mdh_top;
       eq_known = 1'b1;
     end else if (key == "eq_size") begin
       eq_size = dec_value(value, ok);
+    end else if (key == "rearm_delay") begin
+      rearm_delay = dec_value(value, ok);
     end else begin
       n = indexed_key(key, "ppm", "", ok2);
       if (ok2 && n < NumHighways) begin
@@ -423,6 +426,9 @@ module tb_mdh_top;
     if ($value$plusargs("reset_us=%s", value)) apply_arg({"+reset_us=", value}, "command line");
     if ($value$plusargs("eq_base=%s", value)) apply_arg({"+eq_base=", value}, "command line");
     if ($value$plusargs("eq_size=%s", value)) apply_arg({"+eq_size=", value}, "command line");
+    if ($value$plusargs("rearm_delay=%s", value)) begin
+      apply_arg({"+rearm_delay=", value}, "command line");
+    end
     for (int h = 0; h < NumHighways; h++) begin
       if ($value$plusargs($sformatf("ppm%0d=%%s", h), value)) begin
         apply_arg($sformatf("+ppm%0d=%s", h, value), "command line");
@@ -578,6 +584,67 @@ module tb_mdh_top;
     end
   end
 
+  ////// Software that gives descriptors again (program line A) //////
+
+  // As soon as software sees OWN = 0 in word 1 of a descriptor it gives it again: rearm_delay
+  // core clocks later it writes word 0, then word 1, in host memory. The entries of one
+  // descriptor are taken in program order, one for each time it is returned. A receive
+  // descriptor's status and data go to out/rearm_rx.txt first, as software reads them.
+  typedef struct {
+    logic [31:0]     adr;
+    logic [31:0]     word0;
+    logic [31:0]     word1;
+    bit              returned;
+    longint unsigned seen_at;
+  } rearm_t;
+
+  rearm_t rearm_q[$];
+  longint unsigned rearms = 0;
+  int rearm_fd = 0;
+
+  // "<chan> <index> <status hex> <data hex>", as rx_ch<c>.txt with the channel in front.
+  task automatic dump_returned_rx(input int ring, input logic [31:0] adr);
+    logic [31:0] buf_adr;
+    logic [31:0] status;
+    buf_adr = u_mem.peek(adr) & 32'hFFFF_FFFC;
+    status  = u_mem.peek(adr + 32'd4);
+    $fwrite(rearm_fd, "%0d %0d %08x%s", ring_ranges[ring].chan, (adr - ring_ranges[ring].lo) >> 3,
+            status, (status[13:0] == 0) ? "" : " ");
+    for (int unsigned n = 0; n < 32'(status[13:0]); n++) begin
+      $fwrite(rearm_fd, "%02x", u_mem.peek_byte(buf_adr + n));
+    end
+    $fwrite(rearm_fd, "\n");
+  endtask
+
+  task automatic rearm_step();
+    bit first [logic [31:0]];
+    int done_q[$];
+    foreach (rearm_q[i]) begin
+      logic [31:0] word1;
+      if (first.exists(rearm_q[i].adr)) continue;
+      first[rearm_q[i].adr] = 1'b1;
+      word1 = u_mem.peek(rearm_q[i].adr + 32'd4);
+      if (!rearm_q[i].returned && !word1[31]) begin
+        rearm_q[i].returned = 1'b1;
+        rearm_q[i].seen_at  = u_mem.cycles;
+      end
+      if (rearm_q[i].returned && u_mem.cycles - rearm_q[i].seen_at >= longint'(rearm_delay)) begin
+        int ring;
+        ring = find_ring(rearm_q[i].adr);
+        if (ring >= 0 && ring_ranges[ring].dir == 0) dump_returned_rx(ring, rearm_q[i].adr);
+        u_mem.host_write(rearm_q[i].adr, rearm_q[i].word0);
+        u_mem.host_write(rearm_q[i].adr + 32'd4, rearm_q[i].word1);
+        rearms++;
+        done_q.push_front(i);
+      end
+    end
+    foreach (done_q[k]) rearm_q.delete(done_q[k]);
+  endtask
+
+  always @(posedge clk) begin : rearm
+    if (rst_n && rearm_q.size() != 0) rearm_step();
+  end
+
   ////// Host program (stim/prog.txt) //////
 
   // Entries written plus holes: an event whose write got ERR was posted all the same
@@ -722,6 +789,16 @@ module tb_mdh_top;
                  ));
           end
         end
+      end else if (cmd == "A" && toks.size() == 4) begin
+        // A <descriptor> <word 0> <word 1>: give the descriptor again once it is returned.
+        rearm_t r;
+        r.adr      = hex_value(toks[1], ok);
+        r.word0    = hex_value(toks[2], ok2);
+        r.word1    = hex_value(toks[3], ok3);
+        r.returned = 1'b0;
+        r.seen_at  = 0;
+        if (!ok || !ok2 || !ok3 || r.adr[2:0] != 3'b000) fail($sformatf("%s: bad number", tag));
+        else rearm_q.push_back(r);
       end else if (cmd == "P" && toks.size() == 5) begin
         // Poll: read every microsecond until the value matches under mask, at most us.
         adr  = hex_value(toks[1], ok);
@@ -870,6 +947,8 @@ module tb_mdh_top;
       $fdisplay(fd, "irq_bus_err %0d", irq_status_rd[2]);
     end
     $fdisplay(fd, "holds_fired %0d", u_mem.holds_fired);
+    $fdisplay(fd, "rearms %0d", rearms);
+    $fdisplay(fd, "rearm_window %0d", u_mem.rearm_window);
     for (int h = 0; h < NumHighways; h++) begin
       $fdisplay(fd, "map_changes_hwy%0d %0d", h, swaps_per_hwy[h]);
     end
@@ -881,6 +960,7 @@ module tb_mdh_top;
     $fdisplay(fd, "tb_errors %0d", errors + u_host.errors + u_mem.errors);
     $fclose(fd);
     $fflush(status_fd);
+    $fflush(rearm_fd);
   endtask
 
   function automatic int unsigned all_errors();
@@ -896,6 +976,8 @@ module tb_mdh_top;
     status_fd = $fopen({case_dir, "/out/status_wr.txt"}, "w");
     if (status_fd == 0) $fatal(1, "tb_mdh_top: cannot write %s/out", case_dir);
     $fdisplay(status_fd, "# ack time (ns), dir, channel, ring index, word 1 written");
+    rearm_fd = $fopen({case_dir, "/out/rearm_rx.txt"}, "w");
+    if (rearm_fd == 0) $fatal(1, "tb_mdh_top: cannot write %s/out", case_dir);
     build_ring_ranges();
     u_mem.configure(stall_p, ack_min, ack_max, seed);
     u_mem.set_err_drop(err_drop);
@@ -937,6 +1019,7 @@ module tb_mdh_top;
 
   final begin
     if (status_fd != 0) $fclose(status_fd);
+    if (rearm_fd != 0) $fclose(rearm_fd);
   end
 
   initial begin : watchdog
