@@ -111,6 +111,16 @@ def tx_ring_lines(prog, p, epoch):
         prog.m_block(addr, words_of(payload))
 
 
+def tx_rearm_lines(prog, p):
+    """The frames software gives to returned descriptors, in ring order: their buffers now,
+    and one A line per frame (the harness writes the descriptor once it reads OWN = 0)."""
+    size = 1 << p['log2']
+    for j, (addr, payload) in enumerate(p['rearm']):
+        prog.m_block(addr, words_of(payload))
+        prog.lines.append('A %08x %08x %08x' % (p['ring'] + 8 * (j % size), addr,
+                                                len(payload) | OWN))
+
+
 def plan_memory(sc, mem, rx_rings, tx_timelines):
     """Rings and buffers per channel and ring epoch (a reset starts one)."""
     rings = {}
@@ -127,7 +137,7 @@ def plan_memory(sc, mem, rx_rings, tx_timelines):
         counts[0] = max(counts[0], sc.rx_ring_need.get(c, 0))
         # spare: owned descriptors beyond the expected frames, so the ring never runs dry
         counts = [n + rx['spare'] for n in counts]
-        log2 = ring_log2(max(counts))
+        log2 = ring_log2(sc.rx_lap.get(c) or max(counts))
         if log2 > 12:
             raise CaseError('receive ring of channel %d too long' % c)
         ring = mem.alloc(8 << log2, 8)
@@ -140,13 +150,19 @@ def plan_memory(sc, mem, rx_rings, tx_timelines):
         lists = [list(tl.tx['frames'])] + [cmd.get('frames_bytes', []) for cmd in sc.cmds
                                            if cmd['chan'] == c and cmd.get('dir') == 'tx'
                                            and cmd['op'] == 'reset']
-        log2 = ring_log2(max(len(r) for r in lists))
+        # ring_size: descriptors beyond the frames, so the ring parks on one not owned
+        log2 = ring_log2(max([len(r) for r in lists] + [tl.tx.get('ring_size') or 0]))
         if log2 > 12:
             raise CaseError('transmit ring of channel %d too long' % c)
+        rearm = tl.tx['rearm_frames']
+        if rearm and (len(lists) > 1 or sc.hw_reset or len(lists[0]) != 1 << log2):
+            raise CaseError('tx channel %d: re-armed descriptors need a full ring (2^k frames) '
+                            'and no reset' % c)
         ring = mem.alloc(8 << log2, 8)
         rings[(c, 'tx')] = (ring, log2)
         tx_plan[c] = {'ring': ring, 'log2': log2,
-                      'bufs': [[(mem.alloc(len(p), 4), p) for p in frames] for frames in lists]}
+                      'bufs': [[(mem.alloc(len(p), 4), p) for p in frames] for frames in lists],
+                      'rearm': [(mem.alloc(len(p), 4), p) for p in rearm]}
     return rings, rx_plan, tx_plan
 
 
@@ -182,8 +198,14 @@ def setup(sc, prog, eq_base, eq_size, rx_plan, tx_plan, tx_timelines, events):
     prog.lines.append('# descriptor rings and transmit frames')
     for c, p in sorted(rx_plan.items()):
         rx_ring_lines(prog, p, sc.chans[c]['rx']['buf_size'], 0, 0, p['limit'])
+        if c in sc.rx_lap:
+            # the second lap's buffers, given as the descriptors return
+            size = sc.chans[c]['rx']['buf_size']
+            for j, addr in enumerate(p['bufs'][0][sc.rx_lap[c]:]):
+                prog.lines.append('A %08x %08x %08x' % (p['ring'] + 8 * j, addr, size | OWN))
     for c, p in sorted(tx_plan.items()):
         tx_ring_lines(prog, p, 0)
+        tx_rearm_lines(prog, p)
     prog.lines.append('# channel configuration')
     channel_config(sc, prog, rx_plan, tx_plan)
     prog.lines.append('# initial map into the shadow copies, then swap')
@@ -398,6 +420,11 @@ def commands(sc, groups, rx_plan, tx_plan, tx_timelines, events):
             if isinstance(info, tuple) or res == 2:
                 raise CaseError('within_us on a command whose outcome is open or refused')
             wait_done(g, d, c, cmd['within_us'])
+            if cmd.get('ring_check'):
+                if d != 'tx' or op != 'abort':
+                    raise CaseError('ring_check after a transmit abort only')
+                g['lines'].extend(tx_ring_state(c, tx_plan[c], epochs.get((c, d), 0),
+                                                cmd['tail_after']))
         if d == 'tx' and op == 'start' and cmd.get('kick', True) and res != 2:
             if cmd.get('held'):
                 # held behind a stop: kick after the stop's end, if the start ran
@@ -435,6 +462,19 @@ def commands(sc, groups, rx_plan, tx_plan, tx_timelines, events):
         g['lines'][i] = 'V %d %d %d %04x %d %d' % (EV_CMD_DONE, ev[1], ev[2], ev[3], n, us)
 
 
+def tx_ring_state(c, p, epoch, tail):
+    """Checks of a transmit ring once an abort's CMD_DONE is in (architecture.rst, Commands:
+    the DMA has written back the sent frames and rewound the head to the tail): TX_TAIL and
+    TX_DSTAT.HEAD at the tail, the descriptors before it returned (OWN = 0), the later frames'
+    still owned."""
+    size = 1 << p['log2']
+    lines = ['R %05x %08x 00000fff' % (DMA_STAT + 16 * c + TX_TAIL, tail % size),
+             'R %05x %08x 00000fff' % (DMA_STAT + 16 * c + 4, tail % size)]
+    for i in range(len(p['bufs'][epoch])):
+        lines.append('C %08x %08x %08x' % (p['ring'] + 8 * i + 4, OWN if i >= tail else 0, OWN))
+    return lines
+
+
 def line_down_program(sc, groups, tx_plan, events):
     """Steps of the line-down plans (linedown.py) on a highway's frame pulses:
     transmit commands, waits, and checks of the state a stop leaves."""
@@ -459,6 +499,8 @@ def line_down_program(sc, groups, tx_plan, events):
                 elif act[0] == 'tx_tail':
                     g['lines'].append('R %05x %08x 00000fff' % (DMA_STAT + 16 * c + TX_TAIL,
                                                                 act[1]))
+                elif act[0] == 'ring_state':
+                    g['lines'].extend(tx_ring_state(c, p, 0, act[1]))
                 elif act[0] == 'owned':
                     for i in range(len(p['bufs'][0])):
                         g['lines'].append('C %08x %08x %08x' % (p['ring'] + 8 * i + 4, OWN, OWN))
