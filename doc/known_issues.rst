@@ -8,7 +8,22 @@ holds the same names, and the runner fails if one of them starts to pass.
 Failing tests
 -------------
 
-None. ``reset_traffic`` failed until the model was corrected to expect the RING_EMPTY
+Both configurations of each:
+
+=====================  ==============================================================
+Test                   Reason
+=====================  ==============================================================
+``slave_lat_stall``    a DMA-status read waits for the master port: answered up to
+                       46,000 clocks after acceptance while host memory stalls
+``own_tx_underrun``    after an underrun the DMA reads the frame's buffer after its
+                       descriptor's write-back (24 reads)
+``own_rx_stop``        after a receive stop's CMD_DONE the DMA reads the old ring's
+                       next descriptor (15 of 24 stops in line-card, 14 in minimal)
+``dstat_cmd_bus_err``  ``DSTAT.BUS_ERR`` reads 1 during a reset and a transmit abort;
+                       a transmit abort's CMD_DONE comes only after the next start
+=====================  ==============================================================
+
+``reset_traffic`` failed until the model was corrected to expect the RING_EMPTY
 of a ring parked empty by a frame that the reset later cuts (receive plan, D3, item 1).
 
 Behaviour known to be incomplete

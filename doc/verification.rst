@@ -72,6 +72,7 @@ File               Content
 ``mdh_check.py``   ``check``: decodes ``out/txline_hwy<h>.hex``, compares
 ``selftest.py``    self-tests, including every case file through an ideal device
 ``linedown.py``    transmit line-down cases: fault placement, expected outcome
+``hostmem.py``     stall windows, memory taken back, DMA-status reads, slave bound
 =================  ==============================================================
 
 ``dv/run.py`` runs them: ``selftest``; ``list --config <cfg>``; ``gen <case>
@@ -234,6 +235,55 @@ Conventions of the model where the plan leaves a choice:
   cut frame to start at the model's bit and abort after its octets
   (``tx_cut``), later frames not to start before the line or the restart
   (``tx_not_before``), and the write-backs in ring order.
+- Stall windows (case key ``stall_windows``: {hwy, frame, offset_us, us,
+  stall, ack}): from pulse ``frame`` of ``hwy`` plus ``offset_us`` for ``us``
+  microseconds the memory stalls each offered beat with probability ``stall``
+  (default 1, every beat) and answers a beat accepted then ``ack`` clocks
+  later. The pools neither drain nor fill from memory meanwhile, so the model
+  raises ``CaseError`` unless nothing is lost: every receive region holds all
+  the frames that can be in it from 125 us before a window to 125 us after it
+  (data words and a status word each), and no transmit frame has as many data
+  words as half its region (architecture.rst, Transmit engine, Between frames:
+  a frame starts whole or with half the region in the pool). Commands other
+  than receive kicks are refused; a kick only posts its CMD_DONE, which waits
+  in the event path during a window.
+- DMA-status reads (``reg_reads``: {from_frame, to_frame, gap}): from pulse
+  ``from_frame`` (default ``lead``) to ``to_frame`` of highway 0 the harness
+  reads ``RX_DSTAT``, ``TX_DSTAT`` or ``TX_TAIL`` of a random channel with a
+  ring, one read at a time, ``gap`` clocks (default 10 to 200) after each
+  answer; each reads ``BUS_ERR`` and the reserved bits 0 (such a case gives no
+  ERR). The figure ``reg_reads`` must reach the span over the longest gap and
+  the bound.
+- Slave bound (``slave_bound``: clocks, or true for 80): every register
+  access is answered within the bound of its acceptance, and, from the first
+  traffic frame on (the setup waits for the reset sweep), of the clock it is
+  first driven, except writes of ``CMD`` (they stall while the command FIFO is
+  full). 80 clocks = three of a RAM-backed window's answer, up to 64 while an
+  engine holds the RAM port, and one earlier RAM answer pending
+  (architecture.rst, Registers and events, Slave). Targets ``slave_lat_max``
+  and ``slave_wait_max`` at most the bound.
+- Memory that software holds (``host_owner``): a descriptor's buffer
+  (receive ``SIZE``, transmit ``LENGTH`` octets from word 0) is the block's
+  from the ``M`` line that sets word 1's ``OWN`` until its status or
+  write-back is acknowledged; any access the master offers after that
+  acknowledge fails the run. A ring stays the block's while its channel runs
+  (a descriptor prefetch, of an owned entry or not, is allowed). Targets:
+  ``own_violations`` 0, ``own_takes`` at least the statuses and write-backs
+  the model certainly expects, every ``K`` line that waits for an event fired.
+- Receive rings moved at a stop (``rx_ring_move``, with ``host_owner``): each
+  reset epoch has its own ring and buffers. Those of later epochs are held by
+  software from the setup; a receive stop arms ``K`` lines that take the
+  running epoch's ring and buffers back at the stop's CMD_DONE (RESULT 0, else
+  ``CaseError``); the reset behind it (required, after the stop has completed)
+  is preceded by a ``V`` on that CMD_DONE and the new ``RX_RING`` and
+  ``RX_RING_SZ`` (registers.rst: configuration while stopped, then reset and
+  start); the start gives the new ring and buffers (``G``) and writes them.
+  The harness dumps the last ring (``+ring<c>r``) and monitors the others
+  (``+ring_alt<c>r``).
+- ``dstat_until_done`` on a command: right behind it a ``U`` line reads that
+  direction's ``DSTAT`` back to back until the command's CMD_DONE, each read
+  with ``BUS_ERR`` 0 (no ERR is given); targets ``until_lines`` and
+  ``until_reads``.
 - Bit clock stopped before frame f (``clk_stops``): the highway is down from f
   and aligned again from f + 2 (CLK_LOSS forces the hunt; pulse at f + 1, good
   frame). Once CLK_LOSS is raised the down-lane stream runs the engines during
@@ -325,9 +375,11 @@ receive frame         ``len``, ``payload``, ``flags`` before it, ``share_zero``,
                       fraction of that frame, default 0.5), gap_after or
                       after_prev (frames after the channel's previous command
                       in the list; 0: back to back), frames, kick,
-                      within_us}]; ``kick`` false: no kick behind a transmit
-                      start; ``within_us``: a ``V`` line right behind the
-                      command waits at most that long for its CMD_DONE
+                      within_us, dstat_until_done}]; ``kick`` false: no kick
+                      behind a transmit start; ``within_us``: a ``V`` line right
+                      behind the command waits at most that long for its
+                      CMD_DONE; ``dstat_until_done``: a ``U`` line reads DSTAT
+                      until it
 ``cmds_all``          the same for every channel
 ``refills``           [{chan, at_frame or gap_after}]: withheld descriptors, kick
 ``bus_errors``        [{dir, chan, kind data/desc/status, frame or at (fraction of
@@ -359,6 +411,11 @@ receive frame         ``len``, ``payload``, ``flags`` before it, ``share_zero``,
                       bring-up sequence (part E), below
 ``cmd_order``         CMD_DONE compared in command order
 ``optional_events``   events the documents leave open may be missing
+``stall_windows``     [{hwy, frame, offset_us, us, stall, ack}]: memory stall windows
+``reg_reads``         {from_frame, to_frame, gap}: DMA-status reads in the background
+``slave_bound``       clocks (true: 80) every register access is answered within
+``host_owner``        buffers taken back at their status or write-back
+``rx_ring_move``      a new receive ring and buffers after each stop and reset
 ``hw_reset``          {hwy, frame, offset_us, us, restart_frame, enable_first, tx}:
                       ``rst_ni`` pulse in mid-traffic and the bring-up after it
 ====================  ============================================================
@@ -432,6 +489,11 @@ does not depend on process order.
    - It checks the slave: ACK or ERR as expected, never both at once, never
      without an accepted request, an answer within 1,000 cycles of acceptance,
      and STALL for fewer than 200,000 cycles.
+   - It measures each answer in clocks from acceptance (``lat_max``) and from
+     the clock the request is first driven (``wait_max``, STALL included).
+     ``set_latency_bound(clocks, from, exempt_on, exempt_adr)`` fails an
+     access past the bound; the wait counts from ``from`` on, and writes to
+     ``exempt_adr`` are not bounded by it.
 ``mdh_wb_mem_bfm``
    - Sparse 32-bit words with byte lanes by SEL; a word never written reads 0.
    - STALL is drawn every cycle with probability ``stall``, independently of
@@ -460,6 +522,15 @@ does not depend on process order.
      [lo, hi) is answered ``cycles`` later than drawn; answers stay in order,
      so every later answer waits too. Each window fires once
      (``holds_fired``).
+   - Stall windows (``add_stall_window(t0, t1, p, lat_min, lat_max)``): from
+     t0 to t1 STALL is drawn with probability p and an accepted beat is
+     answered lat_min..lat_max clocks later, in place of the run's settings;
+     no answer in the accepting clock. Counters ``windows_fired``,
+     ``win_cycles``.
+   - Memory taken back (``take_back(lo, hi, why)``, ``give_back(lo, hi)``): an
+     access accepted after the edge that took a word back fails with its
+     reason (``own_violations``); one accepted at that edge does not, since
+     the master offered it before it saw the acknowledge that decided it.
    - Checks of the master: STB only with CYC; a stalled request keeps STB, WE,
      ADR, SEL and, on writes, DAT (after an ERR the master may withdraw it);
      CYC held while answers are due, except after an ERR in the cycle (the
@@ -507,6 +578,14 @@ directory ``build/<config>/<case>/``.
    - ``P <addr> <data> <mask> <us>``: read every microsecond until the value
      matches under mask; an error if it does not within ``us``;
    - ``X <us>``: ``rst_ni`` low for the given microseconds (framers running);
+   - ``K <lo> <hi> [<type> <dir> <chan> <info> <n>]``: software takes host
+     memory [lo, hi) back, at once or when the n-th such event has been
+     written (the rule is armed now; it fires at the edge that samples the
+     event's acknowledge); ``G <lo> <hi>``: it gives it again;
+   - ``U <addr> <data> <mask> <type> <dir> <chan> <info> <n> <us>``: read the
+     register back to back until n such events have been written, every read
+     equal to data under mask; an error naming how many differed, or if the
+     event does not come within ``us``;
    - ``E``: end of program (the harness then drains for ``drain_us`` and
      dumps).
 
@@ -590,7 +669,7 @@ plusarg given again on the command line replaces a single-valued setting and
 adds to a repeatable one (the command line shows only the first of each).
 Defaults: ``stall`` 0, ``ack_min`` = ``ack_max`` = 1, ppm and phase 0,
 ``drain_us`` 500, ``seed`` 1, ``eq_size`` 4; no event queue and no ring unless
-given. Four plusargs are added to the documented set:
+given. These plusargs are added to the documented set:
 
 ==========================  ================================================================
 Plusarg                     Meaning
@@ -602,6 +681,15 @@ Plusarg                     Meaning
 ``+hold=<lo>:<hi>:<n>``     the first read of a word in [lo, hi) (byte addresses, hex) is
                             answered n core cycles late (repeatable)
 ``+reset_us=<n>``           power-on reset length (default 2)
+``+stall_win=<w>``          a stall window, w = ``<start us>:<us>:<stall>:<ack min>:<ack max>``
+                            (repeatable)
+``+reg_reads=<r>``          DMA-status reads in the background, r =
+                            ``<from us>:<to us>:<gap min>:<gap max>`` (clocks after each answer)
+``+slave_bound=<n>:<us>``   slave latency bound in clocks; the wait bounded from ``us`` on
+``+own_check=1``            buffers taken back at their status or write-back, given by an
+                            ``M`` of word 1 with ``OWN`` = 1
+``+ring_alt<c>r=<r>``       another ring of channel c, r = ``<hex>:<log2>`` (also ``t``),
+                            monitored like ``+ring`` but not dumped (repeatable)
 ==========================  ================================================================
 
 Program lines:
@@ -675,6 +763,13 @@ answers the master saw), ``err_rules_fired``, ``same_clock_answers``,
 ``X``), ``tb_errors``. After the drain the harness reads ``EQ_PROD``,
 ``EQ_LOST`` and ``IRQ_STATUS``: ``eq_prod``, ``eq_prod_gap`` (``EQ_PROD`` minus
 the entries answered on the bus, mod 2^16), ``eq_lost``, ``irq_bus_err``.
+Slave and host memory: ``slave_lat_max`` (worst slave access latency in clocks,
+acceptance to answer), ``slave_wait_max`` (worst from the clock a request is
+first driven, over the accesses the wait bound covers), ``slave_accesses``,
+``reg_reads``, ``until_lines`` and ``until_reads`` (``U`` lines and their
+reads), ``stall_windows`` (windows begun) and ``stall_win_cycles``,
+``own_takes`` (take-backs), ``own_rules_fired`` and ``own_rules_armed``
+(``K`` lines on an event fired, still waiting), ``own_violations``.
 
 Latency. The model knows each receive frame's closing flag: frame f of highway
 h and the line bit p (0 .. 8 * ``NumSlots`` - 1) of the flag's last bit. The
@@ -710,7 +805,11 @@ It prints ``PASS tb_bfm_selftest``, or exits non-zero, and checks:
   withdrawn after an ERR is not; in drop mode the beat of the ERR clock is
   performed but not answered, CYC kept high after the ERR is legal, a beat
   offered after it is flagged and not performed, and the next cycle is
-  answered.
+  answered;
+- stall windows: with stall 1 a read waits for the window's end; with stall 0
+  and latency 20 it is answered 20 clocks after acceptance, as the host and
+  the latency monitor measure it, and the host's bound of 10 flags it; a read
+  of a word taken back is flagged, a read after it is given again is not.
 
 What has run: the self-test, and the harness in both configurations against a
 stub of ``mdh_top`` (idle; and with the transmit line echoing the receive line
@@ -823,6 +922,24 @@ Test                        What it shows                                       
                             and commands complete on the down-lane stream
 ``random_<seed>``           random maps, settings and frames on fixed seeds; latency        regression, same-clock answers
                             0..3, 0..1, 0..6 (seeds 1, 2, 3)
+``slave_lat_stall``         eight four-slot channels both ways, host memory stalling        register access latency
+                            every beat for 0.25..0.6 ms four times, two receive kicks
+                            per channel in each stall; DMA-status reads (``RX_DSTAT``,
+                            ``TX_DSTAT``, ``TX_TAIL`` of random channels, one at a time,
+                            10..200 clocks apart) and every other access answered
+                            within 80 clocks; traffic exact
+``own_tx_underrun``         an eight-slot channel, ``UNITS`` 2, 200-octet frames, one       host memory ownership
+                            read held 1.5 ms in mid-frame: the underrun as
+                            ``tx_underrun``, and no access to a buffer after its
+                            descriptor's write-back (``host_owner``)
+``own_rx_stop``             24 receive stops (eight channels, three each, in a frame and    host memory ownership,
+                            between frames) under traffic both ways; at each CMD_DONE       receive stop
+                            the ring and buffers are taken back, a new ring, reset,
+                            start: no access to memory software holds
+``dstat_cmd_bus_err``       one channel with 40-octet frames both ways; transmit abort,     ``DSTAT.BUS_ERR``
+                            transmit reset, receive reset in mid-frame, ``DSTAT`` read
+                            back to back until each CMD_DONE: ``BUS_ERR`` 0 in every
+                            read
 ``fullload`` (line-card)    2,048 slots, back-to-back 32..1,500 octets, 20 ms, stall        targets
                             0.5, 100 map changes; the 464-channel map of the sizing rule
                             and the 1,024 x 2-slot map

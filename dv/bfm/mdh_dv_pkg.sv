@@ -135,6 +135,22 @@ package mdh_dv_pkg;
     end
   endfunction
 
+  // Splits "a:b:c" into its fields; ok = 0 unless there are n of them, none empty.
+  function automatic void split_fields(input string s, input int n, output string fields[$],
+                                       output bit ok);
+    int start;
+    fields = {};
+    start  = 0;
+    for (int i = 0; i <= s.len(); i++) begin
+      if (i == s.len() || s[i] == ":") begin
+        fields.push_back((i > start) ? s.substr(start, i - 1) : "");
+        start = i + 1;
+      end
+    end
+    ok = fields.size() == n;
+    foreach (fields[i]) ok = ok && fields[i].len() > 0;
+  endfunction
+
   // ERR rule "<lo hex>:<hi hex>:<r|w|rw>:<count>" or "...:p<probability>": accesses of that kind
   // in [lo, hi) get ERR, the first count of them or each with the probability (count 0).
   function automatic void parse_err_rule(input string s, output logic [31:0] lo,

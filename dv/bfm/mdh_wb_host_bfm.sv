@@ -1,5 +1,6 @@
 // mdh_wb_host_bfm.sv: Wishbone B4 pipelined master for the register slave. Requests queue and
-// go out back to back; the slave is checked: one ACK or ERR per accepted request, none without.
+// go out back to back; the slave is checked: one ACK or ERR per accepted request, none without,
+// and each answer's latency is measured (with an optional bound).
 `timescale 1ns / 1ps
 module mdh_wb_host_bfm #(
   parameter int unsigned AddrW = 20,
@@ -37,6 +38,23 @@ module mdh_wb_host_bfm #(
   int unsigned done_cnt = 0;  // responses are in order, so response k answers id k
   int unsigned errors = 0;
   int unsigned messages = 0;
+  // Slave latency in clocks: from acceptance to the answer, and from the clock the request is
+  // first on the bus to the answer (the wait, which includes STALL). A non-zero bound fails every
+  // access past it; the wait is bounded for requests driven from wait_from on, except writes to
+  // wait_exempt (a register that may stall by design).
+  longint unsigned cycle = 0;
+  longint unsigned drive_cycle[int unsigned];  // by id: edge that put it on the bus
+  longint unsigned accept_cycle[int unsigned];
+  int unsigned driven_id = 0;  // requests driven so far (ids are in order)
+  int unsigned lat_bound = 0;
+  realtime wait_from = 0.0;
+  bit wait_exempt_on = 1'b0;
+  logic [AddrW-1:0] wait_exempt = '0;
+  realtime drive_time[int unsigned];
+  longint unsigned lat_max = 0;  // over every access
+  longint unsigned wait_max = 0;  // over the accesses the wait bound covers
+  longint unsigned lat_count = 0;
+  longint unsigned wait_count = 0;
 
   function automatic void fail(string msg);
     errors++;
@@ -60,6 +78,14 @@ module mdh_wb_host_bfm #(
     req_q.push_back(r);
     posted_cnt++;
   endtask
+
+  function automatic void set_latency_bound(int unsigned clocks, realtime from, bit exempt_on,
+                                            logic [AddrW-1:0] exempt_adr);
+    lat_bound      = clocks;
+    wait_from      = from;
+    wait_exempt_on = exempt_on;
+    wait_exempt    = exempt_adr;
+  endfunction
 
   task automatic wait_done(input int unsigned id);
     wait (done_cnt > id);
@@ -107,6 +133,38 @@ module mdh_wb_host_bfm #(
     take(id, dat, err);
   endtask
 
+  // Latency and wait of the access answered at this edge.
+  function automatic void measure(int unsigned id, req_t r);
+    longint unsigned lat;
+    longint unsigned wait_clocks;
+    bit              bounded;
+    string           kind;
+    lat = cycle - accept_cycle[id];
+    wait_clocks = cycle - drive_cycle[id];
+    bounded = drive_time[id] >= wait_from && !(wait_exempt_on && r.we && r.adr == wait_exempt);
+    lat_count++;
+    if (lat > lat_max) lat_max = lat;
+    if (bounded) begin
+      wait_count++;
+      if (wait_clocks > wait_max) wait_max = wait_clocks;
+    end
+    if (lat_bound != 0 && (lat > lat_bound || bounded && wait_clocks > lat_bound)) begin
+      kind = r.we ? "write" : "read";
+      fail($sformatf(
+           "%s: %s 0x%05x answered %0d clocks after acceptance, %0d after it was driven (bound %0d)",
+           req_tag[id],
+           kind,
+           r.adr,
+           lat,
+           wait_clocks,
+           lat_bound
+           ));
+    end
+    accept_cycle.delete(id);
+    drive_cycle.delete(id);
+    drive_time.delete(id);
+  endfunction
+
   // The one driving process.
   initial begin : drive
     int unsigned rsp_wait;
@@ -126,9 +184,11 @@ module mdh_wb_host_bfm #(
         wb_stb_o <= 1'b0;
         continue;
       end
+      cycle++;
       // The request on the bus in the cycle that ends here is taken unless stalled.
       if (wb_stb_o && !wb_stall_i) begin
         void'(req_q.pop_front());
+        accept_cycle[accepted_cnt] = cycle;
         accepted_cnt++;
         stall_wait = 0;
       end else if (wb_stb_o) begin
@@ -164,6 +224,7 @@ module mdh_wb_host_bfm #(
             rsp_dat[id] = wb_dat_i;
             rsp_err[id] = wb_err_i;
           end
+          measure(id, r);
           issued.delete(id);
           req_tag.delete(id);
           done_cnt++;
@@ -176,6 +237,11 @@ module mdh_wb_host_bfm #(
         end
       end
       if (req_q.size() != 0) begin
+        if (driven_id == accepted_cnt) begin
+          drive_cycle[driven_id] = cycle;
+          drive_time[driven_id]  = $realtime;
+          driven_id++;
+        end
         wb_cyc_o <= 1'b1;
         wb_stb_o <= 1'b1;
         wb_we_o  <= req_q[0].we;

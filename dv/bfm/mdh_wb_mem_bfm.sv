@@ -1,6 +1,7 @@
 // mdh_wb_mem_bfm.sv: host memory as a Wishbone B4 pipelined slave: STALL with probability p per
 // cycle, in-order answers 0..N clocks after acceptance, ERR by word or rule (answer-all or drop
-// mode), held reads, a checker of the master and its bus abort, counters; mon_* repeat answers.
+// mode), held reads, stall windows, memory taken back by software, a checker of the master and
+// its bus abort, counters; mon_* repeat answers.
 `timescale 1ns / 1ps
 module mdh_wb_mem_bfm #(
   parameter int unsigned AddrW = 32,
@@ -75,6 +76,23 @@ module mdh_wb_mem_bfm #(
   int unsigned hold_cycles[$];
   bit hold_done[$];
   int unsigned holds_fired = 0;
+  // Stall windows: from t0 to t1 STALL is drawn with probability p and a beat accepted is
+  // answered lat_min..lat_max clocks later, in place of the run's settings.
+  realtime win_t0[$];
+  realtime win_t1[$];
+  real win_p[$];
+  int unsigned win_lat_min[$];
+  int unsigned win_lat_max[$];
+  bit win_seen[$];
+  int unsigned windows_fired = 0;  // windows that have begun
+  longint unsigned win_cycles = 0;  // cycles inside a window
+  // Memory that software has taken back (a buffer after its descriptor's write-back, a ring
+  // after its stop): an access accepted after the edge that took it back fails.
+  realtime taken_at[word_addr_t];
+  int taken_why[word_addr_t];
+  string why_text[$];
+  longint unsigned own_takes = 0;  // take-backs
+  longint unsigned own_violations = 0;  // accesses to memory taken back
   logic [31:0] mem[word_addr_t];
 
   // Counters since reset release.
@@ -160,6 +178,48 @@ module mdh_wb_mem_bfm #(
     hold_hi.push_back(hi);
     hold_cycles.push_back(cycles);
     hold_done.push_back(1'b0);
+  endfunction
+
+  function automatic void add_stall_window(realtime t0, realtime t1, real p, int unsigned lat_min,
+                                           int unsigned lat_max);
+    if (lat_max < lat_min || t1 <= t0) begin
+      $fatal(1, "wb_mem: stall window %0t..%0t, latency [%0d, %0d] invalid", t0, t1, lat_min,
+             lat_max);
+    end
+    win_t0.push_back(t0);
+    win_t1.push_back(t1);
+    win_p.push_back(p);
+    win_lat_min.push_back(lat_min);
+    win_lat_max.push_back(lat_max);
+    win_seen.push_back(1'b0);
+  endfunction
+
+  // Index of the stall window holding the present time, or -1.
+  function automatic int window_now();
+    foreach (win_t0[i]) begin
+      if ($realtime >= win_t0[i] && $realtime < win_t1[i]) return i;
+    end
+    return -1;
+  endfunction
+
+  // Software takes [lo, hi) back from the block now; why names it in the failure message.
+  function automatic void take_back(logic [AddrW-1:0] lo, logic [AddrW-1:0] hi, string why);
+    why_text.push_back(why);
+    own_takes++;
+    for (logic [AddrW-1:0] a = {lo[AddrW-1:2], 2'b00}; a < hi; a += 4) begin
+      if (!taken_at.exists(a[AddrW-1:2])) begin
+        taken_at[a[AddrW-1:2]]  = $realtime;
+        taken_why[a[AddrW-1:2]] = why_text.size() - 1;
+      end
+    end
+  endfunction
+
+  // Software gives [lo, hi) to the block again.
+  function automatic void give_back(logic [AddrW-1:0] lo, logic [AddrW-1:0] hi);
+    for (logic [AddrW-1:0] a = {lo[AddrW-1:2], 2'b00}; a < hi; a += 4) begin
+      taken_at.delete(a[AddrW-1:2]);
+      taken_why.delete(a[AddrW-1:2]);
+    end
   endfunction
 
   function automatic void preload(logic [AddrW-1:0] adr, logic [31:0] dat);
@@ -270,7 +330,14 @@ module mdh_wb_mem_bfm #(
     rsp_t              r;
     word_addr_t        w;
     logic       [31:0] old;
-    w      = adr[AddrW-1:2];
+    w = adr[AddrW-1:2];
+    if (taken_at.exists(w) && $realtime > taken_at[w]) begin
+      string kind;
+      kind = we ? "write" : "read";
+      own_violations++;
+      fail($sformatf(
+           "%s 0x%08x, taken back at %0t: %s", kind, adr, taken_at[w], why_text[taken_why[w]]));
+    end
     r.we   = we;
     r.adr  = adr;
     r.sel  = sel;
@@ -334,6 +401,7 @@ module mdh_wb_mem_bfm #(
     longint unsigned owed;  // drop mode: beats accepted in this cycle, never answered
     bit abort_low;  // CYC fell at the edge before with beats abandoned
     bit dropping;  // drop mode: the cycle has ended for the slave
+    int win;  // stall window of this clock, or -1
     wb_dat_o    = '0;
     wb_stall_o  = 1'b0;
     mon_we_o    = 1'b0;
@@ -374,6 +442,14 @@ module mdh_wb_mem_bfm #(
         continue;
       end
       cycles++;
+      win = window_now();
+      if (win >= 0) begin
+        win_cycles++;
+        if (!win_seen[win]) begin
+          win_seen[win] = 1'b1;
+          windows_fired++;
+        end
+      end
       seen = cur_valid && wb_cyc_i;
       quiet = seen ? 0 : quiet + 1;
       err_before = err_cycle;
@@ -465,7 +541,12 @@ module mdh_wb_mem_bfm #(
             r = perform(wb_we_i, wb_adr_i, wb_dat_i, wb_sel_i);
             h = hold_of(wb_we_i, wb_adr_i);
             // Latency counts edges from acceptance to the edge that samples the response.
-            r.due = cycles + longint'(lat_next) - 1;
+            if (win >= 0) begin
+              r.due = cycles + longint'(win_lat_min[win] + xorshift32(rng) %
+                                        (win_lat_max[win] - win_lat_min[win] + 1)) - 1;
+            end else begin
+              r.due = cycles + longint'(lat_next) - 1;
+            end
             if (h >= 0) begin
               hold_done[h] = 1'b1;
               holds_fired++;
@@ -504,11 +585,11 @@ module mdh_wb_mem_bfm #(
         wb_dat_o <= xorshift32(rng);  // junk: data are valid only with ACK
         mon_q    <= 1'b0;
       end
-      wb_stall_o <= real'(xorshift32(rng)) < stall_p * 4294967296.0;
+      wb_stall_o <= real'(xorshift32(rng)) < ((win >= 0) ? win_p[win] : stall_p) * 4294967296.0;
       // Latency 0: ACK or ERR on the clock of STB & !STALL, if nothing older is due.
       @(negedge clk_i);
       now_valid = rst_ni && lat_next == 0 && !cur_valid && rsp_q.size() == 0 && !dropping;
-      now_valid = now_valid && wb_cyc_i && wb_stb_i && !wb_stall_o;
+      now_valid = now_valid && wb_cyc_i && wb_stb_i && !wb_stall_o && win < 0;
       if (now_valid && hold_of(wb_we_i, wb_adr_i) < 0) begin
         cur       = perform(wb_we_i, wb_adr_i, wb_dat_i, wb_sel_i);
         cur_valid = 1'b1;

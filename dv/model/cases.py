@@ -222,6 +222,8 @@ def expand(name, config, raw=None):
     sc.eq_size_force = spec.get('eq_size')
     sc.optional_events = bool(spec.get('optional_events', False))
     sc.cmd_order = bool(spec.get('cmd_order', False))
+    import hostmem      # it builds on this module, so it is loaded here
+    hostmem.expand(sc, spec)
     sc.bringup = None
     if spec.get('bringup'):
         sc.bringup = merge({'coal_count': 4, 'coal_time': 50, 'irq_enable': 0xF},

@@ -3,6 +3,7 @@
 # event-queue model that fills in expected register reads.
 import math
 
+import hostmem
 from cases import CaseError, pulse_us, reset_us
 from expect import OPS, DIRS, EV_CMD_DONE, EV_LOA, EV_CLK_LOSS, EV_TXF_UFL, EV_MAP_SWAPPED, \
     EV_OVERFLOW, clk_loss_loa, setup_events, hold_window
@@ -147,6 +148,7 @@ def plan_memory(sc, mem, rx_rings, tx_timelines):
         rings[(c, 'tx')] = (ring, log2)
         tx_plan[c] = {'ring': ring, 'log2': log2,
                       'bufs': [[(mem.alloc(len(p), 4), p) for p in frames] for frames in lists]}
+    hostmem.alloc_rings(sc, mem, rx_plan, rings)
     return rings, rx_plan, tx_plan
 
 
@@ -184,6 +186,7 @@ def setup(sc, prog, eq_base, eq_size, rx_plan, tx_plan, tx_timelines, events):
         rx_ring_lines(prog, p, sc.chans[c]['rx']['buf_size'], 0, 0, p['limit'])
     for c, p in sorted(tx_plan.items()):
         tx_ring_lines(prog, p, 0)
+    prog.lines.extend(hostmem.setup_lines(sc, rx_plan))
     prog.lines.append('# channel configuration')
     channel_config(sc, prog, rx_plan, tx_plan)
     prog.lines.append('# initial map into the shadow copies, then swap')
@@ -338,10 +341,19 @@ def commands(sc, groups, rx_plan, tx_plan, tx_timelines, events):
         events.append((EV_CMD_DONE, DIRS[d], c, info, f + 0.1))
         return info
 
+    def later(g, k, fmt, at=None):
+        # a line on CMD_DONE event k, filled in below, when every CMD_DONE expected before it
+        # is known: fmt(event, n) with n its count of such events since the start
+        at = len(g['lines']) if at is None else at
+        for w in waits:
+            if w[0] is g and w[1] >= at:
+                raise CaseError('program line placed before a pending one')
+        waits.append((g, at, k, fmt))
+        g['lines'].insert(at, None)
+
     def wait_done(g, d, c, us):
-        # filled in below, when every CMD_DONE expected before it is known
-        waits.append((g, len(g['lines']), len(events) - 1, us))
-        g['lines'].append(None)
+        later(g, len(events) - 1, lambda ev, n: 'V %d %d %d %04x %d %d'
+              % (EV_CMD_DONE, ev[1], ev[2], ev[3], n, us))
 
     for c, tl in sorted(tx_timelines.items()):
         sf = tl.tx['start_frame']
@@ -351,22 +363,52 @@ def commands(sc, groups, rx_plan, tx_plan, tx_timelines, events):
             command(g, 'kick', 'tx', c, sf)
     epochs = {}
     pending = {}
+    moves = {}      # rx_ring_move: per channel its stop's CMD_DONE event and completion
     for cmd in sc.cmds:
         if cmd.get('hw'):
             continue                        # the restart after rst_ni (restart) does these
         c, d, op, f = cmd['chan'], cmd.get('dir', 'rx'), cmd['op'], cmd['frame']
         hwy = sc.chans[c]['hwy']
         g = groups.at(hwy, f)
+        moved = sc.rx_ring_move and d == 'rx'
+        if moved and op == 'reset':
+            # the stop before it has completed: a new ring, then the reset (hostmem)
+            if moves.get(c) is None:
+                raise CaseError('rx_ring_move: reset of channel %d without a stop before it' % c)
+            k_stop, done_f = moves.pop(c)
+            if done_f is None or f < done_f + 1:
+                raise CaseError('rx_ring_move: reset of channel %d before its stop is done' % c)
+            later(g, k_stop, lambda ev, n, cc=c: hostmem.stop_done_line(cc, n))
+            g['lines'].extend(hostmem.ring_lines(rx_plan[c], c, epochs.get((c, d), 0) + 1))
         if op == 'start' and (c, d) in pending:
             # after a reset software sets the ring up again, from index 0
             sub = Program()
             if d == 'rx':
-                rx_ring_lines(sub, rx_plan[c], sc.chans[c]['rx']['buf_size'], pending.pop((c, d)))
+                e = pending.pop((c, d))
+                p = dict(rx_plan[c], ring=rx_plan[c]['rings'][e]) if moved else rx_plan[c]
+                if moved:
+                    sub.lines += hostmem.start_lines(sc, p, e)
+                rx_ring_lines(sub, p, sc.chans[c]['rx']['buf_size'], e)
             else:
                 tx_ring_lines(sub, tx_plan[c], pending.pop((c, d)))
             g['lines'].extend(sub.lines)
         res = cmd.get('result', 0)
+        at_cmd = len(g['lines'])
         info = command(g, op, d, c, f, res)
+        if moved and op == 'stop':
+            # the ring and buffers are software's again at this stop's CMD_DONE
+            if res != 0:
+                raise CaseError('rx_ring_move: stop of channel %d with RESULT %s' % (c, res))
+            e = epochs.get((c, d), 0)
+            for i in range(len(hostmem.epoch_ranges(sc, rx_plan[c], e))):
+                later(g, len(events) - 1, lambda ev, n, cc=c, ee=e, ii=i:
+                      hostmem.stop_lines(sc, rx_plan[cc], cc, ee, n)[ii], at_cmd + i)
+            moves[c] = (len(events) - 1, cmd.get('done_f'))
+        if cmd.get('dstat_until_done'):
+            # read DSTAT back to back until this command's CMD_DONE (hostmem.until_line)
+            if isinstance(info, tuple) or res == 2:
+                raise CaseError('dstat_until_done on a command whose outcome is open or refused')
+            later(g, len(events) - 1, lambda ev, n, dd=d: hostmem.until_line(ev[2], dd, ev[3], n))
         if cmd.get('within_us'):
             if isinstance(info, tuple) or res == 2:
                 raise CaseError('within_us on a command whose outcome is open or refused')
@@ -397,7 +439,7 @@ def commands(sc, groups, rx_plan, tx_plan, tx_timelines, events):
         command(g, 'kick', 'rx', c, rf['frame'])
     # V <type> <dir> <chan> <info> <n> <us>: n counts every such CMD_DONE since the
     # start, so the ones expected before this one (CMD_DONE come in command order)
-    for g, i, k, us in waits:
+    for g, i, k, fmt in waits:
         ev = events[k]
         same = [e for j, e in enumerate(events) if e[0] == EV_CMD_DONE and e[1:3] == ev[1:3]
                 and (e[4], j) <= (ev[4], k)]
@@ -405,7 +447,7 @@ def commands(sc, groups, rx_plan, tx_plan, tx_timelines, events):
             raise CaseError('CMD_DONE wait on channel %d: an earlier one may carry the same '
                             'INFO' % ev[2])
         n = sum(1 for e in same if e[3] == ev[3])
-        g['lines'][i] = 'V %d %d %d %04x %d %d' % (EV_CMD_DONE, ev[1], ev[2], ev[3], n, us)
+        g['lines'][i] = fmt(ev, n)
 
 
 def line_down_program(sc, groups, tx_plan, events):
@@ -649,6 +691,7 @@ def plusargs(sc, rx_plan, tx_plan, rings, eq_base, eq_size):
     plus.append('+eq_size=%d' % eq_size)
     for (c, d), (addr, log2) in sorted(rings.items()):
         plus.append('+ring%d%s=%08x:%d' % (c, 'r' if d == 'rx' else 't', addr, log2))
+    plus += hostmem.alt_ring_plusargs(sc, rx_plan) + hostmem.plusargs(sc)
     return plus
 
 

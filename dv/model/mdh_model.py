@@ -5,6 +5,7 @@ import os
 
 import cases
 import expect
+import hostmem
 import hostprog
 from tdm import write_hex
 
@@ -43,6 +44,7 @@ def model(name, config, raw=None):
                                           'frames %d..%d' % (c, a, b))
     if sc.hw_reset:
         expect.restart_gap(sc, intents)
+    hostmem.check_windows(sc, intents, timelines)
     rx_cmds = expect.resolve_rx_cmds(sc, intents)
     cuts = {}
     unsure = {}
@@ -195,6 +197,8 @@ def targets(g):
     """The case's targets; with held reads or line-downs also the UNDERRUN
     count the model expects, with held reads the holds that must have fired."""
     t = dict(g.sc.targets)
+    for key, rule in hostmem.targets(g).items():
+        t.setdefault(key, rule)
     if g.sc.underruns or g.sc.line_downs:
         n = sum(1 for ev in g.events if ev[0] == expect.EV_UNDERRUN)
         t.setdefault('underrun', '==%d' % n)

@@ -12,6 +12,7 @@ import zlib
 import cases
 import expect
 import hdlc
+import hostmem
 import hostprog
 import mdh_check
 import mdh_model
@@ -955,6 +956,7 @@ def emulate(g, rundir, extra_frames=16):
         fh.write('busy_pct 20\noverrun 0\nunderrun %d\nlost 0\ntx_ufl 0\ntb_errors 0\n'
                  % sum(1 for ev in g.events if ev[0] == expect.EV_UNDERRUN))
         fh.write('holds_fired %d\n' % len(sc.underruns))
+        fh.write(''.join('%s %d\n' % kv for kv in sorted(hostmem.ideal_figures(g).items())))
         fh.write('bus_errors %d\nev_err_slots %d\neq_prod_gap %d\neq_lost %d\nirq_bus_err %d\n'
                  % (len(sc.bus_errors) + err, err, gap, err + gap, bool(err + gap)))
         if sc.hw_reset:
@@ -1027,13 +1029,14 @@ def check_program(g):
             continue
         p = line.split()
         op = p[0]
-        assert op in ('W', 'WE', 'R', 'M', 'F', 'T', 'Q', 'E', 'C', 'V', 'P', 'X'), line
+        assert op in ('W', 'WE', 'R', 'M', 'F', 'T', 'Q', 'E', 'C', 'V', 'P', 'X', 'K', 'G',
+                      'U'), line
         if op == 'M':
             a, v = int(p[1], 16), int(p[2], 16)
             assert a % 4 == 0 and a < hostprog.MEM_LIMIT, line
             mem[a] = v
-        elif op in ('WE', 'P', 'X'):
-            continue                                  # refused writes, polls, rst_ni
+        elif op in ('WE', 'P', 'X', 'K', 'G', 'U'):
+            continue                 # refused writes, polls, rst_ni, memory owner, reads
         elif op in ('W', 'R'):
             a, v = int(p[1], 16), int(p[2], 16)
             assert a < 1 << 20 and a % 4 == 0, line

@@ -1,6 +1,6 @@
 // tb_bfm_selftest.sv: self-test of the bus-functional models, no DUT: framer bit period, frame
 // pulses, faults, loopback and files; memory stall ratio, latency (from 0), order, ERR rules and
-// modes; both bus checkers.
+// modes, stall windows, memory taken back; both bus checkers and the host's latency bound.
 `timescale 1ns / 1ps
 module tb_bfm_selftest;
   import mdh_dv_pkg::*;
@@ -26,6 +26,7 @@ module tb_bfm_selftest;
   localparam int unsigned AckMax = 3;
   localparam logic [19:0] ErrAddr = 20'hFFF00;
   localparam logic [19:0] RuleAddr = 20'hFFE00;  // writes get ERR twice, reads never
+  localparam logic [19:0] OwnAddr = 20'hFFD00;  // taken back, then given again
 
   string       dir = "build/bfm_selftest";
   int unsigned errors = 0;
@@ -311,8 +312,9 @@ module tb_bfm_selftest;
 
   // Latency from the accepting edge to the edge that samples the answer.
   longint unsigned cyc_no = 0;
-  longint unsigned accept_at  [$];
-  int unsigned     lat_hist   [8];
+  longint unsigned accept_at    [$];
+  int unsigned     lat_hist     [8];
+  longint unsigned lat_last = 0;
   always @(posedge clk) begin : latency_mon
     cyc_no++;
     if (rst_n && h_stb && !h_stall) accept_at.push_back(cyc_no);
@@ -320,6 +322,7 @@ module tb_bfm_selftest;
       longint unsigned lat;
       lat = cyc_no - accept_at.pop_front();
       lat_hist[(lat>7)?3'd7 : 3'(lat)]++;
+      lat_last = lat;
     end
   end
 
@@ -415,6 +418,52 @@ module tb_bfm_selftest;
     u_host.read(RuleAddr, dat, "rule read after");
     if (dat != 32'h3333_3333 || u_mem.rules_fired() != 2) begin
       fail($sformatf("memory: rule gave %0d ERRs, word 0x%08x", u_mem.rules_fired(), dat));
+    end
+  endtask
+
+  // Stall windows: one with stall 1 holds a read until it ends; one with stall 0 and latency 20
+  // answers 20 clocks after acceptance, as the latency monitor and the host's own measure agree,
+  // and the host's bound of 10 flags it. Memory taken back: a read of it is flagged, a read after
+  // it is given again is not.
+  task automatic check_windows_and_owner();
+    logic        [31:0] dat;
+    realtime            t0;
+    int unsigned        host_errors;
+    int unsigned        mem_errors;
+    u_mem.configure(0.0, 1, 1, 13);
+    t0 = $realtime;
+    u_mem.add_stall_window(t0 + 100.0, t0 + 2100.0, 1.0, 1, 1);
+    u_mem.add_stall_window(t0 + 3000.0, t0 + 5000.0, 0.0, 20, 20);
+    #200;
+    u_host.read(OwnAddr, dat, "read in a stall window");
+    if ($realtime < t0 + 2100.0) fail("memory: a read answered inside a window that stalls all");
+    #(t0 + 3100.0 - $realtime);
+    $display("selftest: planted, the host flags an answer past its bound:");
+    host_errors = u_host.errors;
+    u_host.set_latency_bound(10, 0.0, 1'b0, '0);
+    u_host.read(OwnAddr, dat, "planted read");
+    u_host.set_latency_bound(0, 0.0, 1'b0, '0);
+    #(t0 + 5100.0 - $realtime);
+    // two windows of 2 us: 160 clocks each
+    if (u_host.errors - host_errors != 1 || u_host.lat_max != 20 || lat_last != 20 ||
+        u_mem.windows_fired != 2 || u_mem.win_cycles < 318 || u_mem.win_cycles > 322) begin
+      fail($sformatf(
+           "windows: %0d host errors of 1, latency %0d/%0d of 20, %0d windows, %0d cycles",
+           u_host.errors - host_errors,
+           u_host.lat_max,
+           lat_last,
+           u_mem.windows_fired,
+           u_mem.win_cycles
+           ));
+    end
+    $display("selftest: planted, the memory flags a read of a word taken back:");
+    mem_errors = u_mem.errors;
+    u_mem.take_back(OwnAddr, OwnAddr + 20'd8, "planted");
+    u_host.read(OwnAddr + 20'd4, dat, "read of a word taken back");
+    u_mem.give_back(OwnAddr, OwnAddr + 20'd8);
+    u_host.read(OwnAddr + 20'd4, dat, "read of a word given again");
+    if (u_mem.errors - mem_errors != 1 || u_mem.own_violations != 1) begin
+      fail($sformatf("owner: %0d memory errors of 1", u_mem.errors - mem_errors));
     end
   endtask
 
@@ -614,6 +663,7 @@ module tb_bfm_selftest;
     check_memory(AckMin, AckMax, 11);
     check_memory(0, AckMax, 12);
     check_err_rule();
+    check_windows_and_owner();
     wait (frames_a > RunFrames && frames_b > RunFrames);
     check_framers();
     if (errors != 0) $fatal(1, "FAIL tb_bfm_selftest: %0d errors", errors);

@@ -20,6 +20,8 @@ module tb_mdh_top;
   localparam logic [19:0] EqLostAddr = 20'h00040;
   localparam logic [19:0] IrqStatusAddr = 20'h00044;
   localparam logic [19:0] BusTimeoutAddr = 20'h00054;
+  localparam logic [19:0] CmdAddr = 20'h00014;
+  localparam logic [19:0] DmaStatAddr = 20'h50000;  // RX_DSTAT, TX_DSTAT, TX_TAIL at + 16 * c
 
   ////// Signals //////
 
@@ -69,6 +71,19 @@ module tb_mdh_top;
   logic [31:0] hold_los[$];
   logic [31:0] hold_his[$];
   int unsigned hold_cyc[$];
+  real win_start_us[$];  // +stall_win
+  real win_us[$];
+  real win_p[$];
+  int unsigned win_ack_min[$];
+  int unsigned win_ack_max[$];
+  bit own_check = 1'b0;  // +own_check: buffers taken back at their write-back or status
+  bit reads_on = 1'b0;  // +reg_reads: DMA-status reads in the background
+  real reads_from_us = 0.0;
+  real reads_to_us = 0.0;
+  int unsigned reads_gap_min = 0;
+  int unsigned reads_gap_max = 0;
+  int unsigned slave_bound = 0;  // +slave_bound: clocks
+  real slave_bound_from_us = 0.0;
   real ppm[NumHighways];
   real phase_ns[NumHighways];
   int unsigned fault_frame[NumHighways][$];
@@ -104,6 +119,24 @@ module tb_mdh_top;
   } ring_range_t;
 
   ring_range_t ring_ranges[$];  // sorted by lo
+  ring_range_t alt_rings[$];  // +ring_alt: more rings of a channel, monitored but not dumped
+  // Host memory ownership (+own_check): the buffer of each descriptor given with OWN = 1, by the
+  // address of its word 1, until its write-back or status is acknowledged.
+  logic [31:0] desc_buf_lo[logic [31:2]];
+  logic [31:0] desc_buf_hi[logic [31:2]];
+  // K lines armed on an event: memory taken back when the n-th such event is written.
+  typedef struct {
+    logic [31:0]     lo;
+    logic [31:0]     hi;
+    int unsigned     key;
+    longint unsigned n;
+    string           why;
+  } take_rule_t;
+  take_rule_t take_rules[$];
+  longint unsigned own_rules_fired = 0;
+  longint unsigned reg_reads = 0;  // background DMA-status reads answered
+  longint unsigned until_reads = 0;  // reads of U lines
+  longint unsigned until_lines = 0;
   int status_fd = 0;
   longint unsigned status_writes = 0;
   longint unsigned overrun_cnt = 0;
@@ -318,6 +351,42 @@ module tb_mdh_top;
       eq_known = 1'b1;
     end else if (key == "eq_size") begin
       eq_size = dec_value(value, ok);
+    end else if (key == "stall_win") begin
+      // <start us>:<us>:<stall probability>:<ack min>:<ack max>
+      string f[$];
+      bit    okf[5];
+      split_fields(value, 5, f, ok);
+      if (ok) begin
+        win_start_us.push_back(real_value(f[0], okf[0]));
+        win_us.push_back(real_value(f[1], okf[1]));
+        win_p.push_back(real_value(f[2], okf[2]));
+        win_ack_min.push_back(dec_value(f[3], okf[3]));
+        win_ack_max.push_back(dec_value(f[4], okf[4]));
+        ok = okf[0] && okf[1] && okf[2] && okf[3] && okf[4];
+      end
+    end else if (key == "own_check") begin
+      own_check = dec_value(value, ok) != 0;
+    end else if (key == "reg_reads") begin
+      // <from us>:<to us>:<gap min>:<gap max> (clocks between an answer and the next read)
+      string f[$];
+      bit    okf[4];
+      split_fields(value, 4, f, ok);
+      if (ok) begin
+        reads_from_us = real_value(f[0], okf[0]);
+        reads_to_us = real_value(f[1], okf[1]);
+        reads_gap_min = dec_value(f[2], okf[2]);
+        reads_gap_max = dec_value(f[3], okf[3]);
+        ok = okf[0] && okf[1] && okf[2] && okf[3] && reads_gap_max >= reads_gap_min;
+        reads_on = ok;
+      end
+    end else if (key == "slave_bound") begin
+      // <clocks>:<from us>
+      split_colon(value, left, right, ok);
+      if (ok) begin
+        slave_bound = dec_value(left, ok);
+        slave_bound_from_us = real_value(right, ok2);
+        ok = ok && ok2;
+      end
     end else begin
       n = indexed_key(key, "ppm", "", ok2);
       if (ok2 && n < NumHighways) begin
@@ -365,6 +434,25 @@ module tb_mdh_top;
           end
           ring_ok[d][n] = ok;
           if (!ok) fail($sformatf("%s: bad value in %s", where, tok));
+          return;
+        end
+      end
+      for (int d = 0; d < 2; d++) begin
+        n = indexed_key(key, "ring_alt", (d == 0) ? "r" : "t", ok2);
+        if (ok2 && n < NumChannels) begin
+          ring_range_t r;
+          int unsigned log2;
+          split_colon(value, left, right, ok);
+          if (ok) begin
+            r.lo = hex_value(left, ok);
+            log2 = dec_value(right, ok2);
+            ok   = ok && ok2 && log2 >= 1 && log2 <= 12;
+          end
+          r.hi   = r.lo + (32'd8 << log2);
+          r.dir  = d;
+          r.chan = n;
+          if (ok) alt_rings.push_back(r);
+          else fail($sformatf("%s: bad value in %s", where, tok));
           return;
         end
       end
@@ -423,6 +511,11 @@ module tb_mdh_top;
     if ($value$plusargs("reset_us=%s", value)) apply_arg({"+reset_us=", value}, "command line");
     if ($value$plusargs("eq_base=%s", value)) apply_arg({"+eq_base=", value}, "command line");
     if ($value$plusargs("eq_size=%s", value)) apply_arg({"+eq_size=", value}, "command line");
+    if ($value$plusargs("own_check=%s", value)) apply_arg({"+own_check=", value}, "command line");
+    if ($value$plusargs("reg_reads=%s", value)) apply_arg({"+reg_reads=", value}, "command line");
+    if ($value$plusargs("slave_bound=%s", value)) begin
+      apply_arg({"+slave_bound=", value}, "command line");
+    end
     for (int h = 0; h < NumHighways; h++) begin
       if ($value$plusargs($sformatf("ppm%0d=%%s", h), value)) begin
         apply_arg($sformatf("+ppm%0d=%s", h, value), "command line");
@@ -463,6 +556,7 @@ module tb_mdh_top;
         end
       end
     end
+    foreach (alt_rings[i]) ring_ranges.push_back(alt_rings[i]);
     ring_ranges.sort(x) with (x.lo);
     for (int i = 1; i < ring_ranges.size(); i++) begin
       if (ring_ranges[i].lo < ring_ranges[i-1].hi) begin
@@ -505,6 +599,19 @@ module tb_mdh_top;
           $fdisplay(status_fd, "%0.3f %s %0d %0d %08x", $realtime,
                     (ring_ranges[i].dir == 0) ? "r" : "t", ring_ranges[i].chan,
                     (mon_adr - ring_ranges[i].lo) >> 3, mon_dat);
+          if (own_check && desc_buf_lo.exists(mon_adr[31:2])) begin
+            // The descriptor is software's again, and with it its buffer.
+            u_mem.take_back(desc_buf_lo[mon_adr[31:2]], desc_buf_hi[mon_adr[31:2]], $sformatf(
+                            "buffer 0x%08x of channel %0d %s descriptor %0d, after its %s",
+                            desc_buf_lo[mon_adr[31:2]],
+                            ring_ranges[i].chan,
+                            (ring_ranges[i].dir == 0) ? "receive" : "transmit",
+                            (mon_adr - ring_ranges[i].lo) >> 3,
+                            (ring_ranges[i].dir == 0) ? "status" : "write-back"
+                            ));
+            desc_buf_lo.delete(mon_adr[31:2]);
+            desc_buf_hi.delete(mon_adr[31:2]);
+          end
           if (ring_ranges[i].dir == 0) begin
             status_writes++;
             if (mon_dat[20]) overrun_cnt++;
@@ -530,9 +637,35 @@ module tb_mdh_top;
             swaps_per_hwy[mon_dat[25:16]]++;
           end
         end
+        fire_take_rules();
       end
     end
   end
+
+  // K lines whose event has now been written: software takes that memory back at this edge.
+  function automatic void fire_take_rules();
+    for (int i = take_rules.size() - 1; i >= 0; i--) begin
+      if (entries_posted(take_rules[i].key) >= take_rules[i].n) begin
+        u_mem.take_back(take_rules[i].lo, take_rules[i].hi, take_rules[i].why);
+        own_rules_fired++;
+        take_rules.delete(i);
+      end
+    end
+  endfunction
+
+  // A preloaded word 1 with OWN = 1 gives its descriptor's buffer to the block (+own_check):
+  // receive SIZE or transmit LENGTH octets from word 0's address.
+  function automatic void give_descriptor(logic [31:0] adr, logic [31:0] dat);
+    int          i;
+    logic [31:0] lo;
+    if (!own_check || !dat[31]) return;
+    i = find_ring(adr);
+    if (i < 0 || ((adr - ring_ranges[i].lo) & 32'h7) != 32'h4) return;
+    lo = u_mem.peek(adr - 32'd4) & 32'hFFFF_FFFC;
+    desc_buf_lo[adr[31:2]] = lo;
+    desc_buf_hi[adr[31:2]] = lo + ((32'(dat[13:0]) + 32'd3) & 32'hFFFF_FFFC);
+    u_mem.give_back(lo, desc_buf_hi[adr[31:2]]);
+  endfunction
 
   ////// Status after data (requirements: a status only after every data write is acked) //////
 
@@ -587,41 +720,115 @@ module tb_mdh_top;
         (ev_hole_cnt.exists(key) ? ev_hole_cnt[key] : 0);
   endfunction
 
+  // "<type> <dir> <chan> <info hex> <n>" from toks[first]: the entry key (bits [30:0] of an
+  // event entry) and n.
+  function automatic void event_fields(string toks[$], int first, output int unsigned key,
+                                       output int unsigned count, output bit ok);
+    bit                 okf     [5];
+    int unsigned        ev_type;
+    int unsigned        ev_dir;
+    int unsigned        ev_chan;
+    logic        [31:0] ev_info;
+    ev_type = dec_value(toks[first], okf[0]);
+    ev_dir  = dec_value(toks[first+1], okf[1]);
+    ev_chan = dec_value(toks[first+2], okf[2]);
+    ev_info = hex_value(toks[first+3], okf[3]);
+    count   = dec_value(toks[first+4], okf[4]);
+    key     = {ev_type[3:0], ev_dir[0], ev_chan[9:0], ev_info[15:0]};
+    ok      = okf[0] && okf[1] && okf[2] && okf[3] && okf[4];
+  endfunction
+
   task automatic wait_event_entry(string toks[$], string tag);
-    bit                     ok       [6];
-    int unsigned            ev_type;
-    int unsigned            ev_dir;
-    int unsigned            ev_chan;
-    logic            [31:0] ev_info;
-    int unsigned            count;
-    real                    us;
-    int unsigned            key;
-    realtime                deadline;
-    longint unsigned        got;
-    ev_type = dec_value(toks[1], ok[0]);
-    ev_dir  = dec_value(toks[2], ok[1]);
-    ev_chan = dec_value(toks[3], ok[2]);
-    ev_info = hex_value(toks[4], ok[3]);
-    count   = dec_value(toks[5], ok[4]);
-    us      = real_value(toks[6], ok[5]);
-    if (!(ok[0] && ok[1] && ok[2] && ok[3] && ok[4] && ok[5]) || us < 0.0) begin
+    bit              ok;
+    bit              ok2;
+    int unsigned     count;
+    real             us;
+    int unsigned     key;
+    realtime         deadline;
+    longint unsigned got;
+    event_fields(toks, 1, key, count, ok);
+    us = real_value(toks[6], ok2);
+    if (!ok || !ok2 || us < 0.0) begin
       fail($sformatf("%s: bad event or time", tag));
       return;
     end
-    key = {ev_type[3:0], ev_dir[0], ev_chan[9:0], ev_info[15:0]};
     deadline = $realtime + us * 1000.0;
     while (entries_posted(key) < longint'(count) && $realtime < deadline) @(posedge clk);
     got = entries_posted(key);
     if (got < longint'(count)) begin
       fail($sformatf(
-           "%s: %0d of %0d events %0d dir %0d chan %0d info %04x within %0.1f us",
+           "%s: %0d of %0d events %s %s %s %s within %0.1f us",
            tag,
            got,
            count,
-           ev_type,
-           ev_dir,
-           ev_chan,
-           ev_info[15:0],
+           toks[1],
+           toks[2],
+           toks[3],
+           toks[4],
+           us
+           ));
+    end
+  endtask
+
+  task automatic read_until_event(string toks[$], string tag);
+    bit                     ok        [5];
+    logic            [31:0] adr;
+    logic            [31:0] dat;
+    logic            [31:0] mask;
+    logic            [31:0] rdat;
+    logic            [31:0] first_bad;
+    int unsigned            count;
+    real                    us;
+    int unsigned            key;
+    realtime                deadline;
+    longint unsigned        reads;
+    longint unsigned        bad;
+    adr  = hex_value(toks[1], ok[0]);
+    dat  = hex_value(toks[2], ok[1]);
+    mask = hex_value(toks[3], ok[2]);
+    event_fields(toks, 4, key, count, ok[3]);
+    us = real_value(toks[9], ok[4]);
+    if (!(ok[0] && ok[1] && ok[2] && ok[3] && ok[4])) begin
+      fail($sformatf("%s: bad number", tag));
+      return;
+    end
+    deadline = $realtime + us * 1000.0;
+    reads = 0;
+    bad = 0;
+    first_bad = '0;
+    until_lines++;
+    do begin
+      u_host.read(adr[19:0], rdat, tag);
+      reads++;
+      if ((rdat & mask) != (dat & mask)) begin
+        if (bad == 0) first_bad = rdat;
+        bad++;
+      end
+    end while (entries_posted(
+        key
+    ) < longint'(count) && $realtime < deadline);
+    until_reads += reads;
+    if (bad != 0) begin
+      fail($sformatf(
+           "%s: %0d of %0d reads of 0x%05x differ from 0x%08x under mask 0x%08x (first 0x%08x)",
+           tag,
+           bad,
+           reads,
+           adr[19:0],
+           dat,
+           mask,
+           first_bad
+           ));
+    end
+    if (entries_posted(key) < longint'(count)) begin
+      fail($sformatf(
+           "%s: event %s %s %s %s not written %0d times within %0.1f us",
+           tag,
+           toks[4],
+           toks[5],
+           toks[6],
+           toks[7],
+           count,
            us
            ));
     end
@@ -688,6 +895,7 @@ module tb_mdh_top;
           fail($sformatf("%s: bad number", tag));
         end else if (cmd == "M") begin
           u_mem.preload(adr, dat);
+          give_descriptor(adr, dat);
         end else begin
           u_host.post(1'b1, adr[19:0], dat, cmd == "WE", tag, id);
           // The memory checks the master's bus abort against BUS_TIMEOUT.
@@ -784,6 +992,37 @@ module tb_mdh_top;
         n = dec_value(toks[1], ok);
         if (!ok || n < 0) fail($sformatf("%s: bad count", tag));
         else wait (ev_written >= longint'(n));
+      end else if ((cmd == "K" && (toks.size() == 3 || toks.size() == 8)) ||
+                   (cmd == "G" && toks.size() == 3)) begin
+        // K <lo> <hi> [<type> <dir> <chan> <info> <n>]: software takes [lo, hi) back, now or
+        // when the n-th such event has been written; G <lo> <hi>: it gives it again.
+        adr = hex_value(toks[1], ok);
+        dat = hex_value(toks[2], ok2);
+        if (!ok || !ok2 || dat <= adr) begin
+          fail($sformatf("%s: bad range", tag));
+        end else if (cmd == "G") begin
+          u_mem.give_back(adr, dat);
+        end else if (toks.size() == 3) begin
+          u_mem.take_back(adr, dat, $sformatf("%s: %s", tag, prog_text));
+        end else begin
+          take_rule_t  rule;
+          int unsigned count;
+          event_fields(toks, 3, rule.key, count, ok);
+          rule.n = count;
+          if (!ok) begin
+            fail($sformatf("%s: bad event", tag));
+          end else begin
+            rule.lo  = adr;
+            rule.hi  = dat;
+            rule.why = $sformatf("%s: %s", tag, prog_text);
+            take_rules.push_back(rule);
+            fire_take_rules();
+          end
+        end
+      end else if (cmd == "U" && toks.size() == 10) begin
+        // U <addr> <data> <mask> <type> <dir> <chan> <info> <n> <us>: read back to back until
+        // n such events have been written, every read equal to data under mask.
+        read_until_event(toks, tag);
       end else if (cmd == "E" && toks.size() == 1) begin
         ended = 1'b1;
       end else begin
@@ -870,6 +1109,18 @@ module tb_mdh_top;
       $fdisplay(fd, "irq_bus_err %0d", irq_status_rd[2]);
     end
     $fdisplay(fd, "holds_fired %0d", u_mem.holds_fired);
+    $fdisplay(fd, "slave_lat_max %0d", u_host.lat_max);
+    $fdisplay(fd, "slave_wait_max %0d", u_host.wait_max);
+    $fdisplay(fd, "slave_accesses %0d", u_host.lat_count);
+    $fdisplay(fd, "reg_reads %0d", reg_reads);
+    $fdisplay(fd, "until_reads %0d", until_reads);
+    $fdisplay(fd, "until_lines %0d", until_lines);
+    $fdisplay(fd, "stall_windows %0d", u_mem.windows_fired);
+    $fdisplay(fd, "stall_win_cycles %0d", u_mem.win_cycles);
+    $fdisplay(fd, "own_takes %0d", u_mem.own_takes);
+    $fdisplay(fd, "own_rules_fired %0d", own_rules_fired);
+    $fdisplay(fd, "own_rules_armed %0d", take_rules.size());
+    $fdisplay(fd, "own_violations %0d", u_mem.own_violations);
     for (int h = 0; h < NumHighways; h++) begin
       $fdisplay(fd, "map_changes_hwy%0d %0d", h, swaps_per_hwy[h]);
     end
@@ -905,6 +1156,13 @@ module tb_mdh_top;
     end else begin
       foreach (hold_los[i]) u_mem.add_hold(hold_los[i], hold_his[i], hold_cyc[i]);
     end
+    foreach (win_start_us[i]) begin
+      u_mem.add_stall_window(1000.0 * win_start_us[i], 1000.0 * (win_start_us[i] + win_us[i]),
+                             win_p[i], win_ack_min[i], win_ack_max[i]);
+    end
+    // CMD may stall while the command FIFO is full (architecture.rst, Registers and events).
+    if (slave_bound != 0)
+      u_host.set_latency_bound(slave_bound, 1000.0 * slave_bound_from_us, 1'b1, CmdAddr);
     args_ready = 1'b1;
     wait (framers_ready == NumHighways);
     if (timeout_us == 0.0) begin
@@ -937,6 +1195,45 @@ module tb_mdh_top;
 
   final begin
     if (status_fd != 0) $fclose(status_fd);
+  end
+
+  // +reg_reads: one DMA-status read at a time (RX_DSTAT, TX_DSTAT or TX_TAIL of a channel with a
+  // ring), a random 10..200 or so clocks after the previous answer; BUS_ERR and reserved bits 0.
+  initial begin : background_reads
+    int unsigned chans[$];
+    int unsigned rng;
+    logic [31:0] rdat;
+    logic [31:0] adr;
+    int unsigned c;
+    int unsigned k;
+    wait (args_ready);
+    if (reads_on) begin
+      for (int ch = 0; ch < NumChannels; ch++) begin
+        if (ring_ok[0][ch] || ring_ok[1][ch]) chans.push_back(ch);
+      end
+      if (chans.size() == 0) fail("+reg_reads without rings");
+      rng = seed_state(seed, 32'h72656164);
+      wait (por_done);
+      while ($realtime < 1000.0 * reads_from_us) @(posedge clk);
+      while (chans.size() != 0 && $realtime < 1000.0 * reads_to_us) begin
+        c   = chans[xorshift32(rng)%chans.size()];
+        k   = xorshift32(rng) % 3;
+        adr = DmaStatAddr + 32'(16 * c + 4 * k);
+        u_host.read(adr[19:0], rdat, $sformatf("background read of 0x%05x", adr[19:0]));
+        reg_reads++;
+        // RX_DSTAT, TX_DSTAT: HEAD [11:0], PARKED [16]; TX_TAIL [11:0]; no ERR was given
+        if ((rdat & ((k == 2) ? 32'hFFFF_F000 : 32'hFFFE_F000)) != 0) begin
+          fail($sformatf(
+               "background read of 0x%05x = 0x%08x: BUS_ERR or a reserved bit set", adr[19:0], rdat
+               ));
+        end
+        repeat (reads_gap_min + xorshift32(
+            rng
+        ) % (reads_gap_max - reads_gap_min + 1)) begin
+          @(posedge clk);
+        end
+      end
+    end
   end
 
   initial begin : watchdog
