@@ -175,7 +175,6 @@ def expand(name, config, raw=None):
     sc.err_mode = host.get('err_mode', 'answer-all')
     if sc.err_mode not in ('answer-all', 'drop') or not 0 <= sc.ack_min <= sc.ack_max:
         raise CaseError('host: err_mode answer-all or drop, 0 <= ack_min <= ack_max')
-    sc.stall_windows = [dict(w) for w in host.get('stall_windows', [])]
     framer = spec.get('framer', {})
     sc.loopback = bool(framer.get('loopback', False))
     sc.ppm = {}
@@ -227,6 +226,8 @@ def expand(name, config, raw=None):
     sc.cmd_order = bool(spec.get('cmd_order', False))
     sc.loss_accounting = bool(spec.get('loss_accounting', False))
     sc.tx_spread = spec.get('tx_spread')
+    import hostmem      # it builds on this module, so it is loaded here
+    hostmem.expand(sc, spec)
     sc.bringup = None
     if spec.get('bringup'):
         sc.bringup = merge({'coal_count': 4, 'coal_time': 50, 'irq_enable': 0xF},
@@ -317,9 +318,6 @@ def expand(name, config, raw=None):
         add_hw_reset(sc, rng)
     check_loss_accounting(sc)
     check_tx_spread(sc)
-    for w in sc.stall_windows:
-        # STALL on every beat from the frame pulse for us microseconds
-        w['from_us'] = pulse_us(sc, w.get('hwy', 0), w['frame'])
     allocate_pools(sc)
     if spec.get('bus_err_random'):
         if sc.hw_reset:

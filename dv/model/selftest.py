@@ -12,6 +12,7 @@ import zlib
 import cases
 import expect
 import hdlc
+import hostmem
 import hostprog
 import mdh_check
 import mdh_model
@@ -1056,6 +1057,7 @@ def emulate(g, rundir, extra_frames=16):
         fh.write('holds_fired %d\n' % len(sc.underruns))
         fh.write('rearms %d\n' % (sum(len(tl.tx['rearm_frames']) for tl in g.timelines.values())
                                   + sum(sc.rx_lap.values())))
+        fh.write(''.join('%s %d\n' % kv for kv in sorted(hostmem.ideal_figures(g).items())))
         fh.write('bus_errors %d\nev_err_slots %d\neq_prod_gap %d\neq_lost %d\nirq_bus_err %d\n'
                  % (len(sc.bus_errors) + err, err, gap, err + gap, bool(err + gap)))
         if sc.hw_reset:
@@ -1131,7 +1133,8 @@ def check_program(g):
             continue
         p = line.split()
         op = p[0]
-        assert op in ('W', 'WE', 'R', 'M', 'F', 'T', 'Q', 'E', 'C', 'V', 'P', 'X', 'A'), line
+        assert op in ('W', 'WE', 'R', 'M', 'F', 'T', 'Q', 'E', 'C', 'V', 'P', 'X', 'A', 'K', 'G',
+                      'U'), line
         if op == 'M':
             a, v = int(p[1], 16), int(p[2], 16)
             assert a % 4 == 0 and a < hostprog.MEM_LIMIT, line
@@ -1140,8 +1143,8 @@ def check_program(g):
             # a re-arm: an entry of a ring, a buffer given (its frame preloaded), OWN
             a, w0, w1 = int(p[1], 16), int(p[2], 16), int(p[3], 16)
             assert w1 >> 31 and a in rearm_ok and w0 >= hostprog.MEM_BASE, line
-        elif op in ('WE', 'P', 'X'):
-            continue                                  # refused writes, polls, rst_ni
+        elif op in ('WE', 'P', 'X', 'K', 'G', 'U'):
+            continue                 # refused writes, polls, rst_ni, memory owner, reads
         elif op in ('W', 'R'):
             a, v = int(p[1], 16), int(p[2], 16)
             assert a < 1 << 20 and a % 4 == 0, line
