@@ -195,7 +195,17 @@ Conventions of the model where the plan leaves a choice:
   program gives them with ``A`` lines in the setup; the target ``rearms``
   counts them all, and ``tb_errors`` holds the memory's flag of a block write
   over a descriptor software gave again before the block read it. Channels
-  with re-armed descriptors have no commands, resets or bus errors.
+  with re-armed descriptors have no commands, resets or bus errors. The two
+  ``rearm_`` cases make the window happen by construction: answers 20 clocks
+  or more after acceptance, two highways with ppm 0 and the second 50 ns
+  later, and the same channel and frames on the same slots of each, so the
+  second channel's write-back or status write follows the first one's by a
+  few clocks and is accepted before the first one's ERR comes back. For the
+  transmit write-backs that is fixed by the work queue's order; for the
+  receive status writes it also needs the second status write queued before
+  the first channel's descriptor prefetch read, which the documents do not
+  order, hence fixed latency and no stalls there, and four pairs.
+  ``rearm_window`` reports how often the window was met.
 - Where the documents leave the outcome open, ``expect/events.txt`` lists the
   values allowed as ``a/b``, and ``-`` for an event that may be missing
   (``optional_events``): the FRAME_DONE of a frame an abort closes right before
@@ -839,7 +849,8 @@ Test                        What it shows                                       
                             software gives each returned descriptor a new frame at once:
                             no block write over it before the block read it, every new
                             frame sent
-``rearm_status_bus_abort``  the same for receive status writes (the erring channel has      bus abort, error isolation
+``rearm_status_bus_abort``  the same for receive status writes, four pairs, answers 24      bus abort, error isolation
+                            clocks late without stalls (the erring channels have
                             FRAME_EV 0, so no event is fenced between the two status
                             writes); every frame of both laps received
 ``cmd``                     start, stop, abort, reset per direction with frames in          commands

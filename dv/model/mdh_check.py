@@ -135,26 +135,28 @@ def compare_tx(c, exp, got, fails):
 
 
 def compare_tx_cut(c, frames, cuts, not_before, fails):
-    """Frames cut by a line loss: the frame starts where the model placed it
-    (so the loss fell in the part the case names) and is aborted after the
-    octets that reached the line. Frames that must not start before a
-    channel bit: the line, or the stopped channel, was not back before it."""
+    """Frames cut by a line loss or an abort command (by): the frame starts
+    where the model placed it (so the cut fell in the part the case names)
+    and is aborted after the octets that reached the line, or is whole where
+    the entry allows it. Frames that must not start before a channel bit:
+    the line, or the stopped channel, was not back before it."""
     for cut in cuts or []:
         n = cut['n']
+        by = cut.get('by', 'the line loss')
         g = frames[n] if n < len(frames) else None
         if g is None:
-            fails.append('channel %d frame %d: expected a frame cut in its %s by the line loss, '
-                         'got nothing' % (c, n, cut['at']))
+            fails.append('channel %d frame %d: expected a frame cut in its %s by %s, '
+                         'got nothing' % (c, n, cut['at'], by))
         elif g.first != cut['first']:
             fails.append('channel %d frame %d starts at channel bit %d, the model placed it at '
-                         '%d: the line loss did not fall in its %s'
-                         % (c, n, g.first, cut['first'], cut['at']))
+                         '%d: %s did not fall in its %s'
+                         % (c, n, g.first, cut['first'], by, cut['at']))
         elif g.kind == 'close' and g.octets.hex() == cut.get('whole'):
             pass                    # the documents allow the whole frame here
         elif g.kind == 'close' or g.octets.hex() != cut['octets']:
-            fails.append('channel %d frame %d: expected an abort after %d octets (line lost in '
-                         'its %s), got %s of %d octets %s'
-                         % (c, n, len(cut['octets']) // 2, cut['at'], g.kind, len(g.octets),
+            fails.append('channel %d frame %d: expected an abort after %d octets (%s in its '
+                         '%s), got %s of %d octets %s'
+                         % (c, n, len(cut['octets']) // 2, by, cut['at'], g.kind, len(g.octets),
                             g.octets[-8:].hex()))
     for n, bit in not_before or []:
         if n < len(frames) and frames[n].first < bit:

@@ -138,9 +138,9 @@ def write(g, outdir):
         info['tx_wb'] = {str(c): [it['index'] for it in tl.out if it['wb']]
                          for c, tl in sorted(g.timelines.items())}
     if sc.line_downs or sc.tx_abort_at:
-        # frames cut by a line loss or an abort command (frame number on the line, first bit after
-        # its opening flag, octets before the abort) and frames that must not
-        # start before a channel bit (line or channel back)
+        # frames cut by a line loss or an abort command (frame number on the
+        # line, first bit after its opening flag, octets before the abort) and
+        # frames that must not start before a channel bit (line or channel back)
         info['tx_cut'] = {str(c): v for c, v in sorted(sc.tx_cut.items())}
         info['tx_not_before'] = {str(c): v for c, v in sorted(sc.tx_not_before.items())}
     if sc.underruns:

@@ -63,7 +63,8 @@ def place(sc, tl, ab):
             raise CaseError('tx abort on channel %d: the cut frame %d shows no abort' % (c, k))
         item = {'kind': 'abort', 'payload': tl.ring[k], 'index': k, 'epoch': 0, 's': s_k,
                 'e': tl.cap[f_abort], 'wb': True, 'cut_bits': cut}
-        entry = {'n': k, 'first': s_k, 'octets': got[0].octets.hex(), 'at': 'octet %d' % m}
+        entry = {'n': k, 'first': s_k, 'octets': got[0].octets.hex(), 'at': 'octet %d' % m,
+                 'by': 'the abort'}
         if m == n + fcs_n:
             item['alt'] = True          # CLOSE: the whole frame is allowed too
             entry['whole'] = (p + hdlc.fcs_octets(p, tl.tx['fcs'])).hex()
@@ -97,7 +98,6 @@ def apply(sc, timelines):
     """Plans of the case's tx_abort_at entries (after the line-downs, before the commands of
     tx_expect). Each abort waits up to DONE_WITHIN_US for its CMD_DONE, so aborts written in
     program groups closer than that would move each other (the starts too): refused."""
-    sc.tx_abort_at = getattr(sc, 'tx_abort_at', [])
     times = []
     for ab in sc.tx_abort_at:
         c = ab['chan']
