@@ -753,11 +753,16 @@ Job. Serve the request queues: move data between pools and host buffers, fetch
 descriptors, write status and descriptor write-back, through one Wishbone B4
 pipelined master.
 
-Scheduling. D0 takes, in this order: a completion (below), then the receive and
-transmit request FIFOs alternately (round robin, skipping an empty one). No RAM
-is searched: the FIFOs hold exactly the channels that need work. A channel has
-at most one service in flight, from its pop until its completion, because it
-stays ``queued`` until ``done``.
+Scheduling. D0 takes, in this order: a completion (below), a failed fenced
+write's BUS_ERR report, a finished quiesce, a transmit abort's push, a command, a
+register-window access, then the receive and transmit request FIFOs alternately
+(round robin, skipping an empty one). Every item but a register access waits
+while the op, event or completion FIFO or the fenced queue might not take what
+it pushes; a register access pushes nothing, so it is answered three cycles
+after its grant whatever the master port does. No RAM is searched: the FIFOs
+hold exactly the channels that need work. A channel has at most one service in
+flight, from its pop until its completion, because it stays ``queued`` until
+``done``.
 
 Service pipeline. D0 pop; D1 read DMA state (single-port RAM: a completion's
 write has priority over a new service's read, one access per cycle), DMA

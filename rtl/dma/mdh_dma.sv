@@ -285,8 +285,8 @@ module mdh_dma
 
   assign cmd_data = cmd.data;
 
-  // Every item may push one op, one event, one completion and one fenced
-  // write in S1: keep a place for it and for the item now in S1.
+  // Every item but a register access may push one op, one event, one completion
+  // and one fenced write in S1: keep a place for it and for the item now in S1.
   assign out_ok = ({1'b0, ctl_cnt} + 3'(s1_valid_q) < 3'd2) &&
       ({1'b0, ev_cnt} + 3'(s1_valid_q) < 3'd2) && ({1'b0, cd_cnt} + 3'(s1_valid_q) < 3'd2) &&
       (wbi.fen_free >= 4'd2);
@@ -319,21 +319,22 @@ module mdh_dma
     sel_cmd   = 1'b0;
     sel_sw    = 1'b0;
     sel_pop   = 1'b0;
-    if (!sweep_q && out_ok) begin
-      if (cpl_any) begin
+    // A register access pushes nothing, so it never waits for the master port.
+    if (!sweep_q) begin
+      if (out_ok && cpl_any) begin
         sel_cpl = 1'b1;
-      end else if (wbi.ferr_valid) begin
+      end else if (out_ok && wbi.ferr_valid) begin
         sel_ferr = 1'b1;
-      end else if (q_ready) begin
+      end else if (out_ok && q_ready) begin
         sel_qdone = 1'b1;
-      end else if (poke_valid_q) begin
+      end else if (out_ok && poke_valid_q) begin
         sel_poke = 1'b1;
-      end else if (cmd.valid && !(q_active_q && (cmd_data.op == DmaQuiesce)) &&
+      end else if (out_ok && cmd.valid && !(q_active_q && (cmd_data.op == DmaQuiesce)) &&
                    !(s1_valid_q && (s1_q.kind == ItCmd))) begin
         sel_cmd = 1'b1;
       end else if (cfg.req) begin
         sel_sw = 1'b1;
-      end else if (pop_any && free_any) begin
+      end else if (out_ok && pop_any && free_any) begin
         sel_pop = 1'b1;
       end
     end
