@@ -157,8 +157,8 @@ Channel DMA status (``0x50000 + 16*c``, RO)
 Offset   Name             Fields
 =======  ===============  ===============================================================
 +0x0     ``RX_DSTAT``     [11:0] ``HEAD`` next descriptor index to fetch, [16]
-                          ``PARKED`` (ring empty), [17] ``BUS_ERR`` (stopped until
-                          reset)
+                          ``PARKED`` (ring empty), [17] ``BUS_ERR`` a transfer got
+                          ERR (stopped until reset)
 +0x4     ``TX_DSTAT``     as ``RX_DSTAT``
 +0x8     ``TX_TAIL``      [11:0] next descriptor index to return (sent frames)
 =======  ===============  ===============================================================

@@ -735,7 +735,7 @@ module mdh_dma
   );
 
   ////// D2: register the RAM outputs //////
-  logic s2_valid_q, s2_halt_q, s2_kick_q, s2_abort_q, s2_err_q;
+  logic s2_valid_q, s2_halt_q, s2_kick_q, s2_abort_q, s2_err_q, s2_berr_q;
   item_t s2_q;
 
   always_ff @(posedge clk_i) begin
@@ -752,9 +752,10 @@ module mdh_dma
     s2_kick_q  <= lk_kick;
     s2_abort_q <= (lk_pend == PendAbort);
     s2_err_q   <= lk_err;
+    s2_berr_q  <= lk_berr;
   end
 
-  logic s3_valid_q, s3_halt_q, s3_kick_q, s3_abort_q, s3_err_q;
+  logic s3_valid_q, s3_halt_q, s3_kick_q, s3_abort_q, s3_err_q, s3_berr_q;
   // D3 uses the item's channel, table index and address only.
   /* verilator lint_off UNUSEDSIGNAL */
   item_t s3_q;
@@ -777,6 +778,7 @@ module mdh_dma
     s3_kick_q  <= s2_kick_q;
     s3_abort_q <= s2_abort_q;
     s3_err_q   <= s2_err_q;
+    s3_berr_q  <= s2_berr_q;
     s3_state_q <= s2_q.dir ? DmaStateW'(tx_st_rdata) : DmaStateW'(rx_st_rdata);
     s3_cfg_q   <= s2_q.dir ? tx_cfg_rdata : rx_cfg_rdata;
     s3_mir_q   <= s2_q.dir ? DmaMirW'(tx_rp_mirror.rd_data) : DmaMirW'(rx_wp_mirror.rd_data);
@@ -849,7 +851,8 @@ module mdh_dma
       end else if (s3_q.sw_addr[1:0] == 2'd0) begin
         sw_rdata[11:0] = s3_q.dir ? (s3_tx_st.fetched & s3_mask) : s3_rx_st.head;
         sw_rdata[16]   = s3_q.dir ? s3_tx_st.parked : s3_rx_st.parked;
-        sw_rdata[17]   = s3_err_q;
+        // The bus-error flag, not the error bit that a quiesce also sets.
+        sw_rdata[17]   = s3_berr_q;
       end else if (s3_q.dir && (s3_q.sw_addr[1:0] == 2'd2)) begin
         sw_rdata[11:0] = s3_tx_st.returned & s3_mask;
       end
