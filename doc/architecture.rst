@@ -808,15 +808,18 @@ Transmit plan (D3), first that applies:
 1. ``sent`` (tx rp mirror) differs from ``wb``: write back the descriptor at the
    tail (one beat, ``SEL`` = 4'b1000, ``OWN`` = 0) and, if ``FRAME_EV``, post
    FRAME_DONE fenced on it; tail and ``wb`` advance;
-2. no current descriptor: promote next or fetch the head (as receive). A
+2. abort pending: once ``stopped`` (tx rp mirror), rewind head to tail; until
+   then nothing. A write-back's completion re-pushes the channel for this (an
+   engine that has stopped asks no more);
+3. no current descriptor: promote next or fetch the head (as receive). A
    descriptor is fetched only while fetched minus returned is below the ring
    size, because frames in the pool may hold a whole ring and a descriptor must
    not be read again before its previous lap has been written back;
-3. header not written and a word free: write the header word into the pool;
-4. frame words left and pool space: read up to ``min(16, words left, free,
+4. header not written and a word free: write the header word into the pool;
+5. frame words left and pool space: read up to ``min(16, words left, free,
    to the region wrap)`` words, when the response buffer has credit;
-5. current fully read: head advances, current := next; prefetch ``head + 1``;
-6. nothing: done.
+6. current fully read: head advances, current := next; prefetch ``head + 1``;
+7. nothing: done.
 
 So ``OWN`` = 0 on a transmit descriptor means its frame has been sent (or
 aborted by underrun); a descriptor write-back never precedes its frame's last

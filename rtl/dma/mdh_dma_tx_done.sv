@@ -33,7 +33,7 @@ module mdh_dma_tx_done
   logic [RegionW-1:0] size, pwp_sum;
   logic [RingIdxW-1:0] mask;
   logic [LenW-1:0] len, words, cnt_left;
-  logic own, more, errany, part_read, pend_done;
+  logic own, more, errany, part_read, pend_done, abort_wb;
   svc_op_e ctl_base;
 
   assign size = RegionW'({cfg_i.pool_units, 2'b00});
@@ -46,6 +46,7 @@ module mdh_dma_tx_done
   assign pwp_sum = RegionW'(st_i.pwp) + RegionW'(plan_i.n) + RegionW'(plan_i.hdr);
   assign errany = res_i.failed || res_i.cancelled || err_i;
   assign part_read = st_o.cur_valid && st_o.cur_hdr;
+  assign abort_wb = (pend_i == PendAbort) && (plan_i.kind == PlWb);
 
   // Stop: done once no frame is part read. Drain: once the engine has stopped and every
   // sent frame is written back. Abort: once the head was rewound. In error (BUS_ERR)
@@ -140,8 +141,9 @@ module mdh_dma_tx_done
           (!halt_i && st_o.cur_valid && !st_o.nxt_valid && !st_o.failed) ||
           (!halt_i && !st_o.cur_valid && !st_o.parked && ((RingIdxW + 1)'(st_o.fetched - st_o.returned)
           < (RingIdxW + 1)'(1 << cfg_i.ring_log2)));
-      // Sent frames to write back keep the channel going, even with an empty ring.
-      if (rp_i.sent != st_o.returned[7:0]) begin
+      // Sent frames to write back keep the channel going, even with an empty ring; after a
+      // write-back a pending abort brings it back for the rewind: the engine may ask no more.
+      if ((rp_i.sent != st_o.returned[7:0]) || abort_wb) begin
         ctl_base = SvcDoneMore;
       end else if ((st_o.parked && !st_o.cur_valid) || (plan_i.kind == PlPark)) begin
         ctl_base = SvcPark;
