@@ -797,6 +797,9 @@ Receive plan (D3), first that applies:
    fetch is not on the closing path);
 4. nothing: done.
 
+A halted channel (not started, or its stop complete) fetches no descriptor
+(rules 1 and 3).
+
 At a status word the completion rewrites it if the frame was truncated
 (``LENGTH`` := ``SIZE``, ``LEN_VIOL``, ``ERR``), enqueues the status write to
 word 1 of the current descriptor (fenced on this transaction) and, if
@@ -805,9 +808,11 @@ head; current := next. ``more`` = words remain, or a prefetch is due.
 
 Transmit plan (D3), first that applies:
 
-1. ``sent`` (tx rp mirror) differs from ``wb``: write back the descriptor at the
-   tail (one beat, ``SEL`` = 4'b1000, ``OWN`` = 0) and, if ``FRAME_EV``, post
-   FRAME_DONE fenced on it; tail and ``wb`` advance;
+1. ``sent`` (tx rp mirror) differs from ``wb`` and the tail frame is not still
+   being read (an underrun frame is read on for SKIP; an abort's quiesce has
+   ended every read): write back the descriptor at the tail (one beat, ``SEL`` =
+   4'b1000, ``OWN`` = 0) and, if ``FRAME_EV``, post FRAME_DONE fenced on it;
+   tail and ``wb`` advance;
 2. abort pending: once ``stopped`` (tx rp mirror), rewind head to tail; until
    then nothing. A write-back's completion re-pushes the channel for this (an
    engine that has stopped asks no more);
@@ -821,9 +826,12 @@ Transmit plan (D3), first that applies:
 6. current fully read: head advances, current := next; prefetch ``head + 1``;
 7. nothing: done.
 
+A halted channel (not started, or a stop, abort or reset begun) fetches no
+descriptor and starts reading no frame (rules 3, 4 and 6).
+
 So ``OWN`` = 0 on a transmit descriptor means its frame has been sent (or
-aborted by underrun); a descriptor write-back never precedes its frame's last
-data read.
+aborted, by underrun or an abort command); a descriptor write-back never
+precedes its frame's last data read.
 
 Pool side. Receive: the DMA streams pool words through a 3-word prefetch
 buffer into the write beats, dropping STB while it waits for a word; the burst
@@ -961,8 +969,9 @@ start    engine token (STOPPED -> HUNT); DMA unparks;       engine token (STOPPE
 stop     engine token (``stop_req``); the engine goes       DMA stops fetching new descriptors (finishes the
          STOPPED after the frame in flight; CMD_DONE when   frame it is reading); the engine sends what is in
          the DMA has written its status (``stopped`` in     the pool, then STOPPED; then the DMA writes back
-         the wp mirror and ``rp`` = ``wp``); waits while    every sent frame; CMD_DONE then. Frames not
-         the ring is empty                                  fetched keep ``OWN`` = 1
+         the wp mirror and ``rp`` = ``wp``), and halts:     every sent frame; CMD_DONE then. Frames not
+         no fetch until a start; waits while the ring is    fetched keep ``OWN`` = 1
+         empty
 abort    engine token: the frame in flight is closed with   DMA parks and quiesces; engine token: abort on the
          ABORT now; then as stop                            line if in a frame (it counts as sent), drop the
                                                             rest of the pool, STOPPED; the DMA writes back the
@@ -979,7 +988,8 @@ A transmit stop token that finds the channel skipping a frame (SKIP) finishes
 the skip and stops at the next header; a transmit stop that cannot finish (the
 DMA cannot fit the frame it is reading, the line down) is ended by an abort or
 a reset. A stop or abort of a channel in BUS_ERR completes once the engine has
-stopped.
+stopped. From a stop's, abort's or reset's CMD_DONE until the next start the DMA
+reads and writes nothing of that direction's ring or buffers.
 
 Events. Sources post ``{type, dir, chan, info, fence}`` into a 16-deep staging
 FIFO (round robin over sources; every source can wait, so the FIFO applies

@@ -561,7 +561,9 @@ module mdh_dma
     f_set_err  = s1_quiesce;
     f_clr_err  = s1_clear || (s1_abort_tx && !lk_berr);
     f_clr_berr = s1_clear;
-    f_set_halt = s1_clear || s1_abort_tx || ((s1_stop || s1_drain) && s1_q.dir);
+    // A transmit stop halts at once (no new frame); a receive stop once it completes,
+    // since the frames in the pool still need descriptors.
+    f_set_halt = s1_clear || s1_abort_tx || ((s1_stop || s1_drain) && s1_q.dir) || pend_done;
     f_clr_halt = s1_start;
     f_set_kick = s1_start || (s1_cmd && (s1_q.op == DmaKick));
     f_clr_kick = s1_clear || (s1_svc && !s1_drop);

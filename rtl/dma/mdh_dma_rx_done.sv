@@ -42,7 +42,7 @@ module mdh_dma_rx_done
   logic lap_new;
   logic [31:0] status;
   logic [LenW-1:0] size_b;
-  logic own, more, errany;
+  logic own, more, errany, stop_done, halt;
   svc_op_e ctl_base;
 
   assign size = RegionW'({cfg_i.pool_units, 2'b00});
@@ -58,8 +58,11 @@ module mdh_dma_rx_done
 
   // A stop completes once the engine stopped and every word is moved; in error
   // (BUS_ERR) nothing more is moved, so once the engine stopped.
-  assign pend_done_o = chan_valid_i && (pend_i == PendStop) && wp_i.stopped &&
+  assign stop_done = (pend_i == PendStop) && wp_i.stopped &&
       (errany || ((st_o.rp == wp_i.wp) && (st_o.rp_lap == wp_i.lap)));
+  assign pend_done_o = chan_valid_i && stop_done;
+  // A completed stop halts the channel: no prefetch, no fetch until the next start.
+  assign halt = halt_i || stop_done;
   // In error with a step pending, the channel is served again when its engine asks.
   assign ctl_op_o = (errany && (pend_i != PendNone) && !pend_done_o) ? SvcDone : ctl_base;
 
@@ -78,17 +81,14 @@ module mdh_dma_rx_done
     st_o        = st_i;
     mir_wr_o    = 1'b0;
     mir_o       = '{lap: st_i.rp_lap, rp: st_i.rp};
-    ctl_base    = SvcDone;
     fen_valid_o = 1'b0;
     fen_o       = '0;
     ev_valid_o  = 1'b0;
     ev_o        = '0;
     ev_o.dir    = 1'b0;
     ev_o.chan   = RegChanW'(chan_i);
-    more        = 1'b0;
     if (errany) begin
       // The channel stops until a reset; a failed transaction reports its kind.
-      ctl_base = SvcError;
       if (res_i.failed) begin
         ev_valid_o   = 1'b1;
         ev_o.ev_type = EvBusErr;
@@ -152,18 +152,25 @@ module mdh_dma_rx_done
             st_o.nxt_valid = 1'b0;
           end
         end
-        PlPark:  ctl_base = SvcPark;
         default: ;
       endcase
-      // Work left: words, a prefetch or a fetch that is due.
-      more = (st_o.cur_valid && (avail_left != '0)) ||
-          (!halt_i && st_o.cur_valid && !st_o.nxt_valid && !st_o.failed) ||
-          (!halt_i && !st_o.cur_valid && !st_o.parked);
-      if (st_o.parked && !st_o.cur_valid) begin
-        ctl_base = SvcPark;
-      end else if ((plan_i.kind != PlDone) && (plan_i.kind != PlPark) && more) begin
-        ctl_base = SvcDoneMore;
-      end
+    end
+  end
+
+  // Work left: words, a prefetch or a fetch that is due.
+  assign more = (st_o.cur_valid && (avail_left != '0)) ||
+      (!halt && st_o.cur_valid && !st_o.nxt_valid && !st_o.failed) ||
+      (!halt && !st_o.cur_valid && !st_o.parked);
+
+  always_comb begin
+    if (errany) begin
+      ctl_base = SvcError;
+    end else if ((st_o.parked && !st_o.cur_valid) || (plan_i.kind == PlPark)) begin
+      ctl_base = SvcPark;
+    end else if ((plan_i.kind != PlDone) && more) begin
+      ctl_base = SvcDoneMore;
+    end else begin
+      ctl_base = SvcDone;
     end
   end
 endmodule

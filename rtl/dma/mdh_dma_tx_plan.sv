@@ -26,7 +26,7 @@ module mdh_dma_tx_plan
   logic [RegionW-1:0] size, fill, free, to_wrap, left, n;
   logic [RegionWordW-1:0] rp_w, ds;
   logic [RingIdxW-1:0] mask;
-  logic failed, parked, hdr, start_ok, ring_room;
+  logic failed, parked, hdr, start_ok, ring_room, tail_read, wb_due;
 
   assign size = RegionW'({cfg_i.pool_units, 2'b00});
   assign mask = RingIdxW'((1 << cfg_i.ring_log2) - 1);
@@ -40,6 +40,11 @@ module mdh_dma_tx_plan
   // frames in the pool may hold up to a whole ring.
   assign ring_room = (RingIdxW + 1)'(st_i.fetched - st_i.returned)
       < (RingIdxW + 1)'(1 << cfg_i.ring_log2);
+  // The tail frame is still being read (an underrun frame is read on for SKIP): its
+  // write-back waits for the last read. An abort's quiesce has ended every read.
+  assign tail_read = st_i.cur_valid && st_i.cur_hdr &&
+      (st_i.returned + (st_i.nxt_valid ? RingIdxW'(2) : RingIdxW'(1)) == st_i.fetched);
+  assign wb_due = (rp_i.sent != st_i.returned[7:0]) && (abort_i || !tail_read);
 
   always_comb begin
     if (st_i.pwp >= rp_w) begin
@@ -79,7 +84,7 @@ module mdh_dma_tx_plan
     wk_o.chan = chan_i;
     wk_o.svc  = svc_i;
     wk_o.sel  = 4'hF;
-    if (rp_i.sent != st_i.returned[7:0]) begin
+    if (wb_due) begin
       plan_o.kind = PlWb;
     end else if (abort_i) begin
       // The head rewinds once the engine has sent the abort and dropped its pool;
