@@ -8,22 +8,7 @@ holds the same names, and the runner fails if one of them starts to pass.
 Failing tests
 -------------
 
-Both configurations of each:
-
-=====================  ==============================================================
-Test                   Reason
-=====================  ==============================================================
-``slave_lat_stall``    a DMA-status read waits for the master port: answered up to
-                       46,000 clocks after acceptance while host memory stalls
-``own_tx_underrun``    after an underrun the DMA reads the frame's buffer after its
-                       descriptor's write-back (24 reads)
-``own_rx_stop``        after a receive stop's CMD_DONE the DMA reads the old ring's
-                       next descriptor (15 of 24 stops in line-card, 14 in minimal)
-``dstat_cmd_bus_err``  ``DSTAT.BUS_ERR`` reads 1 during a reset and a transmit abort;
-                       a transmit abort's CMD_DONE comes only after the next start
-=====================  ==============================================================
-
-``reset_traffic`` failed until the model was corrected to expect the RING_EMPTY
+None. ``reset_traffic`` failed until the model was corrected to expect the RING_EMPTY
 of a ring parked empty by a frame that the reset later cuts (receive plan, D3, item 1).
 
 Behaviour known to be incomplete
@@ -58,7 +43,7 @@ Per-channel DMA command state          the DMA keeps each channel's pending comm
                                        line-card), where a RAM would serve
 Command executor timing                its update stage (about 20 logic levels, estimated) is
                                        not yet timed in ``make synth``
-``mdh_dma.sv`` size                    939 lines, past the 600-line split guide
+``mdh_dma.sv`` size                    947 lines, past the 600-line split guide
 Clock stopped before its first word    a highway whose bit clock runs a few edges after reset and
                                        stops before its first receive word is neither down nor
                                        in CLK_LOSS (the watchdog is armed by the first word), so
