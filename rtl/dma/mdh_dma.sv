@@ -285,8 +285,8 @@ module mdh_dma
 
   assign cmd_data = cmd.data;
 
-  // Every item may push one op, one event, one completion and one fenced
-  // write in S1: keep a place for it and for the item now in S1.
+  // Every item but a register access may push one op, one event, one completion
+  // and one fenced write in S1: keep a place for it and for the item now in S1.
   assign out_ok = ({1'b0, ctl_cnt} + 3'(s1_valid_q) < 3'd2) &&
       ({1'b0, ev_cnt} + 3'(s1_valid_q) < 3'd2) && ({1'b0, cd_cnt} + 3'(s1_valid_q) < 3'd2) &&
       (wbi.fen_free >= 4'd2);
@@ -319,21 +319,22 @@ module mdh_dma
     sel_cmd   = 1'b0;
     sel_sw    = 1'b0;
     sel_pop   = 1'b0;
-    if (!sweep_q && out_ok) begin
-      if (cpl_any) begin
+    // A register access pushes nothing, so it never waits for the master port.
+    if (!sweep_q) begin
+      if (out_ok && cpl_any) begin
         sel_cpl = 1'b1;
-      end else if (wbi.ferr_valid) begin
+      end else if (out_ok && wbi.ferr_valid) begin
         sel_ferr = 1'b1;
-      end else if (q_ready) begin
+      end else if (out_ok && q_ready) begin
         sel_qdone = 1'b1;
-      end else if (poke_valid_q) begin
+      end else if (out_ok && poke_valid_q) begin
         sel_poke = 1'b1;
-      end else if (cmd.valid && !(q_active_q && (cmd_data.op == DmaQuiesce)) &&
+      end else if (out_ok && cmd.valid && !(q_active_q && (cmd_data.op == DmaQuiesce)) &&
                    !(s1_valid_q && (s1_q.kind == ItCmd))) begin
         sel_cmd = 1'b1;
       end else if (cfg.req) begin
         sel_sw = 1'b1;
-      end else if (pop_any && free_any) begin
+      end else if (out_ok && pop_any && free_any) begin
         sel_pop = 1'b1;
       end
     end
@@ -560,7 +561,9 @@ module mdh_dma
     f_set_err  = s1_quiesce;
     f_clr_err  = s1_clear || (s1_abort_tx && !lk_berr);
     f_clr_berr = s1_clear;
-    f_set_halt = s1_clear || s1_abort_tx || ((s1_stop || s1_drain) && s1_q.dir);
+    // A transmit stop halts at once (no new frame); a receive stop once it completes,
+    // since the frames in the pool still need descriptors.
+    f_set_halt = s1_clear || s1_abort_tx || ((s1_stop || s1_drain) && s1_q.dir) || pend_done;
     f_clr_halt = s1_start;
     f_set_kick = s1_start || (s1_cmd && (s1_q.op == DmaKick));
     f_clr_kick = s1_clear || (s1_svc && !s1_drop);
@@ -734,7 +737,7 @@ module mdh_dma
   );
 
   ////// D2: register the RAM outputs //////
-  logic s2_valid_q, s2_halt_q, s2_kick_q, s2_abort_q, s2_err_q;
+  logic s2_valid_q, s2_halt_q, s2_kick_q, s2_abort_q, s2_err_q, s2_berr_q;
   item_t s2_q;
 
   always_ff @(posedge clk_i) begin
@@ -751,9 +754,10 @@ module mdh_dma
     s2_kick_q  <= lk_kick;
     s2_abort_q <= (lk_pend == PendAbort);
     s2_err_q   <= lk_err;
+    s2_berr_q  <= lk_berr;
   end
 
-  logic s3_valid_q, s3_halt_q, s3_kick_q, s3_abort_q, s3_err_q;
+  logic s3_valid_q, s3_halt_q, s3_kick_q, s3_abort_q, s3_err_q, s3_berr_q;
   // D3 uses the item's channel, table index and address only.
   /* verilator lint_off UNUSEDSIGNAL */
   item_t s3_q;
@@ -776,6 +780,7 @@ module mdh_dma
     s3_kick_q  <= s2_kick_q;
     s3_abort_q <= s2_abort_q;
     s3_err_q   <= s2_err_q;
+    s3_berr_q  <= s2_berr_q;
     s3_state_q <= s2_q.dir ? DmaStateW'(tx_st_rdata) : DmaStateW'(rx_st_rdata);
     s3_cfg_q   <= s2_q.dir ? tx_cfg_rdata : rx_cfg_rdata;
     s3_mir_q   <= s2_q.dir ? DmaMirW'(tx_rp_mirror.rd_data) : DmaMirW'(rx_wp_mirror.rd_data);
@@ -848,7 +853,8 @@ module mdh_dma
       end else if (s3_q.sw_addr[1:0] == 2'd0) begin
         sw_rdata[11:0] = s3_q.dir ? (s3_tx_st.fetched & s3_mask) : s3_rx_st.head;
         sw_rdata[16]   = s3_q.dir ? s3_tx_st.parked : s3_rx_st.parked;
-        sw_rdata[17]   = s3_err_q;
+        // The bus-error flag, not the error bit that a quiesce also sets.
+        sw_rdata[17]   = s3_berr_q;
       end else if (s3_q.dir && (s3_q.sw_addr[1:0] == 2'd2)) begin
         sw_rdata[11:0] = s3_tx_st.returned & s3_mask;
       end
