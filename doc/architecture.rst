@@ -556,7 +556,7 @@ Stage  Reads                              Computes / writes
 =====  =================================  ==============================================
 T0     tx request FIFOs, cmd tokens       arbitration, swap at frame start, map address
 T1     map RAM                            (RAM access)
-T2     map entry                          same-channel interlock; unmapped -> 0xFF;
+T2     map entry                          same-channel interlock (below); unmapped -> 0xFF;
                                           ctx, cfg, wp-mirror read addresses
 T3     ctx, cfg, wp-mirror RAMs           registered
 T4     Q3                                 pool word address ``base + rp/4``; pool read
@@ -640,12 +640,27 @@ Unmapped or disabled. A slot whose map entry has ``en`` = 0 is sent as 0xFF
 without touching any context. A mapped channel that is STOPPED sends its idle
 fill (flags or ones per configuration).
 
-Same channel close together. Requests for one channel come from one highway
-and are one timeslot (78 cycles) apart, so the head of the T2 hold buffer waits
-while its channel is in T3..T9 (an item that uses no context never waits);
-this is taken only behind a command token (counted by a cover point) and is
-budgeted in the prefetch budget. It is a correct stall, not forwarding, because
-the pool read sits between context read and write.
+Same channel close together. A context is read again only after its
+write-back, so the head of the T2 hold buffer that uses a context looks for its
+channel in T3..T9 (an item that uses no context never waits); the first row
+that applies decides:
+
+=============================================  ===============================================
+Same channel in T3..T9                         Head
+=============================================  ===============================================
+none                                           goes on
+a request of another highway, head a request   goes on as unmapped: 0xFF, context untouched
+any other (a token, or head a token, or a      waits until those items have left T9 (at
+request of the head's highway)                 most seven cycles: nothing enters T3 meanwhile)
+=============================================  ===============================================
+
+With a legal map a channel's requests come from one highway, one timeslot (78
+cycles) apart, so the head waits only behind a token or, after a backlog,
+behind the channel's previous request; each is counted by a cover point, and
+the prefetch budget counts one wait. A channel on several highways (a map
+violation) sends 0xFF on each request that meets the channel in flight from
+another highway; it stalls no other highway. Waiting is a correct stall, not
+forwarding, because the pool read sits between context read and write.
 
 Commands (tokens, as in receive; the sequences with the DMA are under
 Registers and events): start: STOPPED -> IDLE. Stop: send every frame in the
