@@ -663,16 +663,36 @@ another highway; it stalls no other highway. Waiting is a correct stall, not
 forwarding, because the pool read sits between context read and write.
 
 Commands (tokens, as in receive; the sequences with the DMA are under
-Registers and events): start: STOPPED -> IDLE. Stop: send every frame in the
-pool, then STOPPED once the pool is empty (the command executor sends this
-token only after the DMA has reported that it fetches no more frames); while
-the line is down the stop completes at once and the frames left in the pool go
-out after the next start. Abort: send the
-abort now if in DATA or FCS (that frame counts as sent), then ``rp`` := the wp
-mirror (the rest of the pool is dropped) and STOPPED. Reset: fresh context
-(``rp`` := 0, ``sent`` := 0, STOPPED); bits already in the accumulator still go
-out, so the symbol on the line is finished, and a frame cut in DATA or FCS is
-followed by the abort 0xFE, so no flag can close it.
+Registers and events). A frame is open from its first data octet until its
+closing flag is appended (DATA, FCS, CLOSE); a command never lets an open
+frame go out whole unless it counts as sent:
+
+=====  ===================  ==========================  ===================================
+Token  STOPPED              IDLE, SKIP                  DATA, FCS, CLOSE (frame open)
+=====  ===================  ==========================  ===================================
+start  IDLE                 unchanged                   unchanged
+stop   done                 ``stop_req``; STOPPED once  ``stop_req``; the frame closes,
+                            the pool is empty           then as IDLE
+abort  ``rp`` := wp mirror  ``rp`` := wp mirror,        ``abort_req``: the abort 0xFE is the
+                            STOPPED                     next symbol (the frame counts as
+                                                        sent), then ``rp`` := wp mirror,
+                                                        STOPPED
+reset  fresh context        fresh context               fresh context, the abort 0xFE
+                                                        appended
+=====  ===================  ==========================  ===================================
+
+Stop: the command executor sends the token only after the DMA has reported
+that it fetches no more frames, so every frame in the pool is sent; SKIP
+finishes its frame first; while the line is down the stop completes at once
+and the frames left in the pool go out after the next start. Abort: ``rp`` :=
+the wp mirror drops the rest of the pool; frames not started are not counted
+and are fetched again after the next start, and a frame already counted
+(SKIP, or a closing flag still in the accumulator) keeps its count. Reset:
+fresh context (``rp`` := 0, ``sent`` := 0, STOPPED); bits already in the
+accumulator still go out, so the symbol on the line is finished, and an open
+frame is followed by the abort so no flag can close it. A reset returns no
+descriptor, so the abort also cuts a frame in CLOSE, whose FCS is complete:
+software that sends the frame again after the reset does not double it.
 
 Buffer manager (``mdh_bufmgr``)
 -------------------------------
@@ -971,13 +991,14 @@ stop     engine token (``stop_req``); the engine goes       DMA stops fetching n
          the wp mirror and ``rp`` = ``wp``); waits while    every sent frame; CMD_DONE then. Frames not
          the ring is empty                                  fetched keep ``OWN`` = 1
 abort    engine token: the frame in flight is closed with   DMA parks and quiesces; engine token: abort on the
-         ABORT now; then as stop                            line if in a frame (it counts as sent), drop the
-                                                            rest of the pool, STOPPED; the DMA writes back the
-                                                            sent frames, rewinds head to tail; CMD_DONE
+         ABORT now; then as stop                            line if a frame is open (it counts as sent), drop
+                                                            the rest of the pool, STOPPED; the DMA writes back
+                                                            the sent frames, rewinds head to tail; CMD_DONE
 reset    DMA quiesces; engine token reset (STOPPED, fresh   DMA quiesces; engine token reset (STOPPED,
          context, ``wp`` := 0 with mirror); DMA state       ``rp`` := 0, ``sent`` := 0 with mirror); DMA
          cleared; CMD_DONE. The frame in flight and the     state cleared; CMD_DONE. Nothing is written back:
-         pool's data are dropped without status             software re-initialises the ring
+         pool's data are dropped without status             software re-initialises the ring; an open frame
+                                                            is cut by the abort
 kick     unpark if parked for an empty ring (not for a      same
          bus error); if queued, ``dirty``
 =======  =================================================  =================================================

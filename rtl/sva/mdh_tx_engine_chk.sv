@@ -1,6 +1,6 @@
 // Checker bound to mdh_tx_engine: no channel twice in T3..T9 (the interlock),
 // one byte per request in order and none for a fill request, held handshakes,
-// and a stop that never cuts a frame or a skip short.
+// stops that cut nothing, and commands on open frames.
 module mdh_tx_engine_chk
   import mdh_pkg::*;
 (
@@ -21,7 +21,11 @@ module mdh_tx_engine_chk
   input tx_state_e sym_state_in_i,
   input tx_state_e sym_state_out_i,
   input logic sym_cut_i,  // a reset or abort token, or an abort going out
-  input logic [LenW-1:0] sym_skip_remain_i
+  input logic [LenW-1:0] sym_skip_remain_i,
+  input logic sym_tok_i,
+  input cmd_op_e sym_op_i,
+  input logic sym_sent_i,  // the item counts a frame as sent
+  input logic sym_abort_i  // the item puts the abort 0xFE into the accumulator
 );
   logic dup;
   always_comb begin
@@ -63,4 +67,15 @@ module mdh_tx_engine_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     sym_valid_i && sym_state_in_i == TxData && sym_state_out_i == TxStopped |-> sym_cut_i)
   else $error("tx: a stop cut a frame");
+
+  // An open frame (DATA, FCS, CLOSE) ends counted as sent (closing flag or abort), or
+  // by a reset that appends the abort: it never goes out whole uncounted.
+  logic open_in, open_out;
+  assign open_in  = sym_state_in_i inside {TxData, TxFcs, TxClose};
+  assign open_out = sym_state_out_i inside {TxData, TxFcs, TxClose};
+  a_open_frame_ends :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    sym_valid_i && open_in && !open_out
+        |-> sym_tok_i ? (sym_op_i == CmdReset && sym_abort_i) : sym_sent_i)
+  else $error("tx: an open frame ended without being counted or aborted");
 endmodule

@@ -60,7 +60,7 @@ module mdh_tx_symbol
     tx_ctx_t c;
     logic [RegionWordW-1:0] word;
     logic [1:0] lane;
-    logic need, idle_sym, skip_end;
+    logic need, idle_sym, skip_end, in_frame;
     logic [ 7:0] octet;
     logic [31:0] fcs;
 
@@ -78,15 +78,18 @@ module mdh_tx_symbol
     skip_end = 1'b0;
     octet = '0;
     fcs = ~c.crc;
+    // From the opening flag until the closing flag is appended, a command ends
+    // the frame with the abort: no frame goes out whole unless counted as sent.
+    in_frame = (c.state == TxData || c.state == TxFcs || c.state == TxClose);
 
     if (tok_i) begin
       case (tok_op_i)
         CmdReset: begin  // Bits already in the accumulator finish their symbol on the line; a
-          // frame cut in DATA or FCS is followed by an abort so no flag closes it.
+          // frame cut in DATA, FCS or CLOSE is followed by an abort so no flag closes it.
           c = '0;
           c.acc = ctx_i.acc;
           c.acc_n = ctx_i.acc_n;
-          if (ctx_i.state == TxData || ctx_i.state == TxFcs || ctx_i.abort_req) begin
+          if (in_frame || ctx_i.abort_req) begin
             c.acc   = ctx_i.acc | (17'(Abort) << ctx_i.acc_n);
             c.acc_n = ctx_i.acc_n + 5'd8;
           end
@@ -104,7 +107,7 @@ module mdh_tx_symbol
         end
         CmdAbort: begin
           // In a frame the abort goes out with the next request; otherwise drop now.
-          if (c.state == TxData || c.state == TxFcs) begin
+          if (in_frame) begin
             c.abort_req = 1'b1;
           end else begin
             c.rp = {wp_i, 2'b00};
