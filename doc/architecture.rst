@@ -983,8 +983,8 @@ stopped. The steps of each op:
 =======  =================================================  =================================================
 Op       Receive                                            Transmit
 =======  =================================================  =================================================
-start    engine token (STOPPED -> HUNT); DMA unparks;       engine token (STOPPED -> IDLE); DMA unparks;
-         done at once                                       done at once
+start    engine token (STOPPED -> HUNT); DMA unparks;       engine token (STOPPED -> IDLE; a running channel
+         done at once                                       is left as it is); DMA unparks; done at once
 stop     engine token (``stop_req``); the engine goes       DMA stops fetching new descriptors (finishes the
          STOPPED after the frame in flight; CMD_DONE when   frame it is reading); the engine sends what is in
          the DMA has written its status (``stopped`` in     the pool, then STOPPED; then the DMA writes back

@@ -57,6 +57,8 @@ module mdh_engine_bind;
     .sym_skip_remain_i(s7_pre.skip_remain),
     .sym_tok_i(s7_q.tok),
     .sym_op_i(s7_q.op),
+    .sym_ctx_in_i(s7_ctx),
+    .sym_ctx_out_i(sym_ctx),
     .sym_sent_i(sym_sent),
     // A reset appends the abort; otherwise it is the only 8-bit symbol with seven ones.
     .sym_abort_i(s7_q.tok ? (sym_ctx.acc_n != s7_ctx.acc_n) : (sym_n == 4'd8 && sym == 10'h0FE))

@@ -1,6 +1,6 @@
 // Checker bound to mdh_tx_engine: no channel twice in T3..T9 (the interlock),
 // one byte per request in order and none for a fill request, held handshakes,
-// stops that cut nothing, and commands on open frames.
+// stops that cut nothing, commands on open frames and on running channels.
 module mdh_tx_engine_chk
   import mdh_pkg::*;
 (
@@ -24,6 +24,8 @@ module mdh_tx_engine_chk
   input logic [LenW-1:0] sym_skip_remain_i,
   input logic sym_tok_i,
   input cmd_op_e sym_op_i,
+  input tx_ctx_t sym_ctx_in_i,
+  input tx_ctx_t sym_ctx_out_i,
   input logic sym_sent_i,  // the item counts a frame as sent
   input logic sym_abort_i  // the item puts the abort 0xFE into the accumulator
 );
@@ -78,4 +80,10 @@ module mdh_tx_engine_chk
     sym_valid_i && open_in && !open_out
         |-> sym_tok_i ? (sym_op_i == CmdReset && sym_abort_i) : sym_sent_i)
   else $error("tx: an open frame ended without being counted or aborted");
+  // A start on a running channel changes nothing.
+  a_start_running :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    sym_valid_i && sym_tok_i && sym_op_i == CmdStart && sym_ctx_in_i.state != TxStopped
+        |-> sym_ctx_out_i == sym_ctx_in_i)
+  else $error("tx: a start changed a running channel");
 endmodule

@@ -251,8 +251,9 @@ module mdh_tx_symbol
     end  // A stop completes once the pool is empty (the DMA already stopped fetching),
     // or at once while the line is down: frames still in the pool go out after
     // the next start. In IDLE without a header, rp moved this request only if a
-    // skip ended.
-    if (c.stop_req && c.state == TxIdle && ((!tok_i && !line_ok_i) || (!c.hdr_ok
+    // skip ended. A start token leaves a running channel as it is.
+    if (c.stop_req && c.state == TxIdle && !(tok_i && tok_op_i == CmdStart)
+        && ((!tok_i && !line_ok_i) || (!c.hdr_ok
         && (skip_end ? pre_i.skip_empty : (pre_i.avail == '0))))) begin
       c.state = TxStopped;
       c.stop_req = 1'b0;
