@@ -61,6 +61,14 @@ module mdh_engine_bind;
     .sym_ctx_out_i(sym_ctx),
     .sym_sent_i(sym_sent),
     // A reset appends the abort; otherwise it is the only 8-bit symbol with seven ones.
-    .sym_abort_i(s7_q.tok ? (sym_ctx.acc_n != s7_ctx.acc_n) : (sym_n == 4'd8 && sym == 10'h0FE))
+    .sym_abort_i(s7_q.tok ? (sym_ctx.acc_n != s7_ctx.acc_n) : (sym_n == 4'd8 && sym == 10'h0FE)),
+    .head_valid_i(hold_valid),
+    .head_pop_i(pop),
+    .head_ctx_i(head.ctx),
+    .head_tok_i(head.tok),
+    .head_chan_i(head.chan),
+    .head_hwy_i(head.hwy),
+    .tok_i({s9_q.tok, s8_q.tok, s7_q.tok, s6_q.tok, s5_q.tok, s4_q.tok, s3_q.tok}),
+    .hwy_i({s9_q.hwy, s8_q.hwy, s7_q.hwy, s6_q.hwy, s5_q.hwy, s4_q.hwy, s3_q.hwy})
   );
 endmodule

@@ -1,6 +1,6 @@
-// Checker bound to mdh_tx_engine: no channel twice in T3..T9 (the interlock),
-// one byte per request in order and none for a fill request, held handshakes,
-// stops that cut nothing, commands on open frames and on running channels.
+// Checker bound to mdh_tx_engine: the interlock (no channel twice in T3..T9, no
+// wait for another highway), one byte per request in order and none for a fill,
+// held handshakes, and what commands may do to open frames and running channels.
 module mdh_tx_engine_chk
   import mdh_pkg::*;
 (
@@ -27,7 +27,16 @@ module mdh_tx_engine_chk
   input tx_ctx_t sym_ctx_in_i,
   input tx_ctx_t sym_ctx_out_i,
   input logic sym_sent_i,  // the item counts a frame as sent
-  input logic sym_abort_i  // the item puts the abort 0xFE into the accumulator
+  input logic sym_abort_i,  // the item puts the abort 0xFE into the accumulator
+  // T2: the head of the hold buffer, and what T3..T9 hold
+  input logic head_valid_i,
+  input logic head_pop_i,
+  input logic head_ctx_i,
+  input logic head_tok_i,
+  input logic [ChanW-1:0] head_chan_i,
+  input logic [HwyW-1:0] head_hwy_i,
+  input logic [6:0] tok_i,
+  input logic [6:0][HwyW-1:0] hwy_i
 );
   logic dup;
   always_comb begin
@@ -86,4 +95,34 @@ module mdh_tx_engine_chk
     sym_valid_i && sym_tok_i && sym_op_i == CmdStart && sym_ctx_in_i.state != TxStopped
         |-> sym_ctx_out_i == sym_ctx_in_i)
   else $error("tx: a start changed a running channel");
+  // The head waits only behind a token or its own highway's request of its channel;
+  // one from another highway (a map violation) sends it on without its context.
+  logic meet_tok, meet_own, meet_other;
+  always_comb begin
+    meet_tok   = 1'b0;
+    meet_own   = 1'b0;
+    meet_other = 1'b0;
+    for (int i = 0; i < 7; i++) begin
+      if (valid_i[i] && head_ctx_i && chan_i[i] == head_chan_i) begin
+        if (tok_i[i] || head_tok_i) meet_tok = 1'b1;
+        else if (hwy_i[i] == head_hwy_i) meet_own = 1'b1;
+        else meet_other = 1'b1;
+      end
+    end
+  end
+  a_wait_own_only :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    head_valid_i && !head_pop_i |-> (meet_tok || meet_own) && !meet_other)
+  else $error("tx: the hold buffer head waits for another highway");
+  a_other_unmapped :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    head_valid_i && head_pop_i && meet_other |=> !valid_i[0])
+  else $error("tx: a request met by another highway's request read its context");
+  c_wait_token :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) head_valid_i && !head_pop_i && meet_tok);
+  c_wait_own :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    head_valid_i && !head_pop_i && meet_own && !meet_tok);
+  c_other_unmapped :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) head_valid_i && head_pop_i && meet_other);
 endmodule

@@ -21,6 +21,7 @@ module mdh_tx_engine
   localparam int unsigned C = mdh_cfg_pkg::NumChannels;
   localparam int unsigned H = mdh_cfg_pkg::NumHighways;
   localparam int unsigned HoldDepth = 4;
+  localparam int unsigned InFlight = 7;  // T3..T9
   localparam int unsigned SizeW = RegionWordW + 1;
 
   // One item per request (or token) travels T2..T9.
@@ -144,30 +145,30 @@ module mdh_tx_engine
     .count_o(hold_count)
   );
 
-  function automatic logic same(logic valid, logic ctx, logic [ChanW-1:0] chan);
-    return valid && ctx && head.ctx && (chan == head.chan);
-  endfunction
-
-  // A channel already in T3..T9 is read again only after its write-back.
-  assign conflict = same(
-      s3_q.valid, s3_q.ctx, s3_q.chan
-  ) || same(
-      s4_q.valid, s4_q.ctx, s4_q.chan
-  ) || same(
-      s5_q.valid, s5_q.ctx, s5_q.chan
-  ) || same(
-      s6_q.valid, s6_q.ctx, s6_q.chan
-  ) || same(
-      s7_q.valid, s7_q.ctx, s7_q.chan
-  ) || same(
-      s8_q.valid, s8_q.ctx, s8_q.chan
-  ) || same(
-      s9_q.valid, s9_q.ctx, s9_q.chan
-  );
+  // A channel in T3..T9 is read again only after its write-back: the head waits
+  // behind a token or its own highway's request; a request of another highway
+  // (a channel on several highways, a map violation) sends it on as unmapped, so
+  // no map content holds the other highways' requests.
+  item_t [InFlight-1:0] in_flight;
+  logic meet, foreign, head_ctx;
+  assign in_flight = {s9_q, s8_q, s7_q, s6_q, s5_q, s4_q, s3_q};
+  always_comb begin
+    meet = 1'b0;
+    foreign = 1'b0;
+    for (int i = 0; i < int'(InFlight); i++) begin
+      if (in_flight[i].valid && in_flight[i].ctx && head.ctx && in_flight[i].chan == head.chan)
+      begin
+        meet = 1'b1;
+        if (!in_flight[i].tok && !head.tok && in_flight[i].hwy != head.hwy) foreign = 1'b1;
+      end
+    end
+  end
+  assign conflict = meet && !foreign;
   assign pop = hold_valid && !conflict;
+  assign head_ctx = head.ctx && !foreign;
 
   logic rd_ctx;
-  assign rd_ctx = pop && head.ctx;
+  assign rd_ctx = pop && head_ctx;
 
   tx_ctx_t ctx_rd_data, ctx_wr_data;
   logic ctx_wr_en;
@@ -232,7 +233,10 @@ module mdh_tx_engine
   end
 
   always_ff @(posedge clk_i) begin
-    if (pop) s3_q[$bits(item_t)-2:0] <= head[$bits(item_t)-2:0];
+    if (pop) begin
+      s3_q[$bits(item_t)-2:0] <= head[$bits(item_t)-2:0];
+      s3_q.ctx <= head_ctx;
+    end
     s4_q[$bits(item_t)-2:0] <= s3_q[$bits(item_t)-2:0];
     s5_q[$bits(item_t)-2:0] <= s4_q[$bits(item_t)-2:0];
     s6_q[$bits(item_t)-2:0] <= s5_q[$bits(item_t)-2:0];
