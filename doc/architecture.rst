@@ -567,7 +567,7 @@ Stage  Reads                              Computes / writes
 =====  =================================  ==============================================
 T0     tx request FIFOs, cmd tokens       arbitration, swap at frame start, map address
 T1     map RAM                            (RAM access)
-T2     map entry                          same-channel interlock; unmapped -> 0xFF;
+T2     map entry                          same-channel interlock (below); unmapped -> 0xFF;
                                           ctx, cfg, wp-mirror read addresses
 T3     ctx, cfg, wp-mirror RAMs           registered
 T4     Q3                                 pool word address ``base + rp/4``; pool read
@@ -651,24 +651,59 @@ Unmapped or disabled. A slot whose map entry has ``en`` = 0 is sent as 0xFF
 without touching any context. A mapped channel that is STOPPED sends its idle
 fill (flags or ones per configuration).
 
-Same channel close together. Requests for one channel come from one highway
-and are one timeslot (78 cycles) apart, so the head of the T2 hold buffer waits
-while its channel is in T3..T9 (an item that uses no context never waits);
-this is taken only behind a command token (counted by a cover point) and is
-budgeted in the prefetch budget. It is a correct stall, not forwarding, because
-the pool read sits between context read and write.
+Same channel close together. A context is read again only after its
+write-back, so the head of the T2 hold buffer that uses a context looks for its
+channel in T3..T9 (an item that uses no context never waits); the first row
+that applies decides:
+
+=============================================  ===============================================
+Same channel in T3..T9                         Head
+=============================================  ===============================================
+none                                           goes on
+a request of another highway, head a request   goes on as unmapped: 0xFF, context untouched
+any other (a token, or head a token, or a      waits until those items have left T9 (at
+request of the head's highway)                 most seven cycles: nothing enters T3 meanwhile)
+=============================================  ===============================================
+
+With a legal map a channel's requests come from one highway, one timeslot (78
+cycles) apart, so the head waits only behind a token or, after a backlog,
+behind the channel's previous request; each is counted by a cover point, and
+the prefetch budget counts one wait. A channel on several highways (a map
+violation) sends 0xFF on each request that meets the channel in flight from
+another highway; it stalls no other highway. Waiting is a correct stall, not
+forwarding, because the pool read sits between context read and write.
 
 Commands (tokens, as in receive; the sequences with the DMA are under
-Registers and events): start: STOPPED -> IDLE. Stop: send every frame in the
-pool, then STOPPED once the pool is empty (the command executor sends this
-token only after the DMA has reported that it fetches no more frames); while
-the line is down the stop completes at once and the frames left in the pool go
-out after the next start. Abort: send the
-abort now if in DATA or FCS (that frame counts as sent), then ``rp`` := the wp
-mirror (the rest of the pool is dropped) and STOPPED. Reset: fresh context
-(``rp`` := 0, ``sent`` := 0, STOPPED); bits already in the accumulator still go
-out, so the symbol on the line is finished, and a frame cut in DATA or FCS is
-followed by the abort 0xFE, so no flag can close it.
+Registers and events). A frame is open from its first data octet until its
+closing flag is appended (DATA, FCS, CLOSE); a command never lets an open
+frame go out whole unless it counts as sent:
+
+=====  ===================  ==========================  ===================================
+Token  STOPPED              IDLE, SKIP                  DATA, FCS, CLOSE (frame open)
+=====  ===================  ==========================  ===================================
+start  IDLE                 unchanged                   unchanged
+stop   done                 ``stop_req``; STOPPED once  ``stop_req``; the frame closes,
+                            the pool is empty           then as IDLE
+abort  ``rp`` := wp mirror  ``rp`` := wp mirror,        ``abort_req``: the abort 0xFE is the
+                            STOPPED                     next symbol (the frame counts as
+                                                        sent), then ``rp`` := wp mirror,
+                                                        STOPPED
+reset  fresh context        fresh context               fresh context, the abort 0xFE
+                                                        appended
+=====  ===================  ==========================  ===================================
+
+Stop: the command executor sends the token only after the DMA has reported
+that it fetches no more frames, so every frame in the pool is sent; SKIP
+finishes its frame first; while the line is down the stop completes at once
+and the frames left in the pool go out after the next start. Abort: ``rp`` :=
+the wp mirror drops the rest of the pool; frames not started are not counted
+and are fetched again after the next start, and a frame already counted
+(SKIP, or a closing flag still in the accumulator) keeps its count. Reset:
+fresh context (``rp`` := 0, ``sent`` := 0, STOPPED); bits already in the
+accumulator still go out, so the symbol on the line is finished, and an open
+frame is followed by the abort so no flag can close it. A reset returns no
+descriptor, so the abort also cuts a frame in CLOSE, whose FCS is complete:
+software that sends the frame again after the reset does not double it.
 
 Buffer manager (``mdh_bufmgr``)
 -------------------------------
@@ -979,8 +1014,8 @@ stopped. The steps of each op:
 =======  =================================================  =================================================
 Op       Receive                                            Transmit
 =======  =================================================  =================================================
-start    engine token (STOPPED -> HUNT); DMA unparks;       engine token (STOPPED -> IDLE); DMA unparks;
-         done at once                                       done at once
+start    engine token (STOPPED -> HUNT); DMA unparks;       engine token (STOPPED -> IDLE; a running channel
+         done at once                                       is left as it is); DMA unparks; done at once
 stop     engine token (``stop_req``); the engine goes       DMA stops fetching new descriptors (finishes the
          STOPPED after the frame in flight; CMD_DONE when   frame it is reading); the engine sends what is in
          the DMA has written its status (``stopped`` in     the pool, then STOPPED; then the DMA writes back
@@ -988,13 +1023,14 @@ stop     engine token (``stop_req``); the engine goes       DMA stops fetching n
          no fetch until a start; waits while the ring is    fetched keep ``OWN`` = 1
          empty
 abort    engine token: the frame in flight is closed with   DMA parks and quiesces; engine token: abort on the
-         ABORT now; then as stop                            line if in a frame (it counts as sent), drop the
-                                                            rest of the pool, STOPPED; the DMA writes back the
-                                                            sent frames, rewinds head to tail; CMD_DONE
+         ABORT now; then as stop                            line if a frame is open (it counts as sent), drop
+                                                            the rest of the pool, STOPPED; the DMA writes back
+                                                            the sent frames, rewinds head to tail; CMD_DONE
 reset    DMA quiesces; engine token reset (STOPPED, fresh   DMA quiesces; engine token reset (STOPPED,
          context, ``wp`` := 0 with mirror); DMA state       ``rp`` := 0, ``sent`` := 0 with mirror); DMA
          cleared; CMD_DONE. The frame in flight and the     state cleared; CMD_DONE. Nothing is written back:
-         pool's data are dropped without status             software re-initialises the ring
+         pool's data are dropped without status             software re-initialises the ring; an open frame
+                                                            is cut by the abort
 kick     unpark if parked for an empty ring (not for a      same
          bus error); if queued, ``dirty``
 =======  =================================================  =================================================
