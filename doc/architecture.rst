@@ -516,14 +516,18 @@ owner stage, so a byte right behind it sees the new value:
 Token    K (R4)                       L (R4b)                     P (R5)
 =======  ===========================  ==========================  ============================
 reset    ``ones`` := 0                STOPPED, hold empty         fresh: ``wp`` := 0, CRC init
-start    ``ones`` := 0                STOPPED -> HUNT             unchanged
+start    unchanged                    STOPPED -> HUNT, and        unchanged
+                                      ``ones`` := 0 if STOPPED
 stop     unchanged                    ``stop_req`` := 1; HUNT ->  unchanged
                                       STOPPED at once
 abort    ``ones`` := 0                STOPPED                     close with ABORT if the frame
                                                                   exists
 =======  ===========================  ==========================  ============================
 
-``stop_req`` takes effect at the next closing flag or abort; the status is
+A start on a running channel changes nothing: its ones run may be five ones
+whose stuffed zero is still to come. Only R4b knows whether the channel is
+STOPPED, so a start clears ``ones`` there, and R4 takes K from Q4 after that
+clear. ``stop_req`` takes effect at the next closing flag or abort; the status is
 written first. STOPPED ignores bytes. Each token reports completion to the
 command executor at R6.
 

@@ -35,6 +35,7 @@ module mdh_rx_engine
   logic [7:0] s3_bits, s4_bits, s4b_bits;
   logic [3:0] s3_n, s4_n, s4b_n;
   rx_ctx_t s4_ctx, s4b_ctx, s5_ctx, s6_ctx, w_ctx;
+  rx_k_t s4b_k;  // K leaving R4b (a start token may clear it)
   rx_cfg_t s4_cfg, s4b_cfg, s5_cfg;
   rx_rp_mirror_t s4_rp, s4b_rp, s5_rp;
   logic [7:0] s4b_enter, s4b_flag, s4b_abort;
@@ -241,7 +242,7 @@ module mdh_rx_engine
   logic [2:0] scan_ones;
 
   always_comb begin
-    if (hit(s4b_q.valid, s4b_q.chan, s4_q.chan)) k_cur = s4b_ctx.k;
+    if (hit(s4b_q.valid, s4b_q.chan, s4_q.chan)) k_cur = s4b_k;
     else if (hit(s5_q.valid, s5_q.chan, s4_q.chan)) k_cur = s5_ctx.k;
     else if (hit(s6_q.valid, s6_q.chan, s4_q.chan)) k_cur = s6_ctx.k;
     else k_cur = s4_ctx.k;
@@ -262,10 +263,13 @@ module mdh_rx_engine
     .ones_o (scan_ones)
   );
 
-  // Tokens that end or restart reception clear the ones run.
+  // Reset and abort clear the ones run; stop and start keep it here (a start that
+  // finds the channel STOPPED clears it in R4b, where the line state is known).
   always_comb begin
     k_next.ones = scan_ones;
-    if (s4_q.tok) k_next.ones = (s4_q.op == CmdStop) ? k_cur.ones : 3'd0;
+    if (s4_q.tok) begin
+      k_next.ones = (s4_q.op == CmdReset || s4_q.op == CmdAbort) ? 3'd0 : k_cur.ones;
+    end
   end
 
   always_ff @(posedge clk_i) begin
@@ -297,6 +301,7 @@ module mdh_rx_engine
   logic [7:0] hold_commit;
   logic [3:0] hold_commit_n;
   logic hold_was_open, hold_ev_flag, hold_ev_abort, hold_any_ev;
+  logic start_from_stopped;
 
   always_comb begin
     if (hit(s5_q.valid, s5_q.chan, s4b_q.chan)) l_cur = s5_ctx.l;
@@ -304,6 +309,11 @@ module mdh_rx_engine
     if (hit(s6_q.valid, s6_q.chan, s4b_q.chan)) s4b_p_merged = s6_ctx.p;
     else s4b_p_merged = s4b_ctx.p;
   end
+
+  // A start clears the ones run only on a STOPPED channel: on a running one the
+  // run may be five ones whose stuffed zero is still to come. R4 takes this K.
+  assign start_from_stopped = s4b_q.tok && (s4b_q.op == CmdStart) && (l_cur.state == RxStopped);
+  assign s4b_k = start_from_stopped ? '{ones: 3'd0} : s4b_ctx.k;
 
   mdh_rx_hold u_hold (
     .tok_i     (s4b_q.tok),
@@ -336,7 +346,7 @@ module mdh_rx_engine
     s5_q.op <= s4b_q.op;
     s5_q.cmd_tag <= s4b_q.cmd_tag;
     s5_q.chan <= s4b_q.chan;
-    s5_ctx <= '{k: s4b_ctx.k, l: l_next, p: s4b_p_merged};
+    s5_ctx <= '{k: s4b_k, l: l_next, p: s4b_p_merged};
     s5_cfg <= s4b_cfg;
     s5_rp <= s4b_rp;
     s5_commit <= hold_commit;

@@ -18,6 +18,8 @@ module mdh_engine_bind;
     .p_cur_i    (p_cur),
     .s6_valid_i (s6_q.valid),
     .s6_chan_i  (s6_q.chan),
+    .s6_tok_i   (s6_q.tok),
+    .s6_op_i    (s6_q.op),
     .s6_ctx_i   (s6_ctx),
     .wr_en_i    (ctx_wr_en),
     .wr_addr_i  (ctx_wr_addr),

@@ -21,6 +21,8 @@ module mdh_rx_engine_chk
   input rx_p_t               p_cur_i,      // P taken by R5
   input logic                s6_valid_i,
   input logic    [ChanW-1:0] s6_chan_i,
+  input logic                s6_tok_i,
+  input cmd_op_e             s6_op_i,
   input rx_ctx_t             s6_ctx_i,     // what R6 writes
   input logic                wr_en_i,      // every context RAM write (sweep or R6)
   input logic    [ChanW-1:0] wr_addr_i,
@@ -68,6 +70,21 @@ module mdh_rx_engine_chk
     s6_valid_i |-> (p_d1 == ref_q[s6_chan_i].p))
   else $error("rx forwarding: channel %0d took a stale frame state", s6_chan_i);
 
+  // A start changes nothing on a running channel (a ones run of five keeps its
+  // stuffed zero); on a STOPPED one it clears the ones run and enters HUNT.
+  rx_ctx_t taken;  // the groups the item at R6 took
+  assign taken = '{k: k_d3, l: l_d2, p: p_d1};
+  a_start_running :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !init_i)
+    s6_valid_i && s6_tok_i && (s6_op_i == CmdStart) && (l_d2.state != RxStopped)
+        |-> (s6_ctx_i == taken))
+  else $error("rx: a start changed running channel %0d", s6_chan_i);
+  a_start_stopped :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !init_i)
+    s6_valid_i && s6_tok_i && (s6_op_i == CmdStart) && (l_d2.state == RxStopped)
+        |-> (s6_ctx_i.k.ones == 3'd0) && (s6_ctx_i.l.state == RxHunt))
+  else $error("rx: a start left stopped channel %0d without a fresh hunt", s6_chan_i);
+
   // The credit rule keeps the 16-deep pool write queue from overflowing.
   a_queue :
   assert property (@(posedge clk_i) disable iff (!rst_ni) q_count_i <= 5'd16)
@@ -94,5 +111,5 @@ module mdh_rx_engine_chk
   else $error("rx: a line byte issued while disabled");
 
   logic unused;
-  assign unused = &{1'b0, s4_valid_i, s4_chan_i, s4b_valid_i, s5_valid_i, tok_d, s6_ctx_i};
+  assign unused = &{1'b0, s4_valid_i, s4_chan_i, s4b_valid_i, s5_valid_i, tok_d};
 endmodule
