@@ -978,13 +978,21 @@ a reset. A stop or abort of a channel in BUS_ERR completes once the engine has
 stopped.
 
 Events. Sources post ``{type, dir, chan, info, fence}`` into a 16-deep staging
-FIFO (round robin over sources; every source can wait, so the FIFO applies
-back-pressure and never drops). The writer allocates the next slot (``alloc``) and puts the entry into
-the fenced queue (fenced on the write it reports, if any); several event writes
-can be outstanding. ``EQ_PROD`` advances, in order, as their acknowledges
-arrive, and only then does the coalescing logic count them. Full queue
-(``alloc - EQ_CONS == size``): the event is not written and ``EQ_LOST``
-counts it; ``IRQ_STATUS.OVERFLOW`` is set at the first drop; when space
+FIFO (round robin over sources); a full FIFO back-pressures them. The DMA and
+the command executor reserve room in their output FIFOs before they take an
+item, so they wait (the DMA's scheduler then waits for every channel).
+Sources that could wait only by stalling every channel or highway drop
+instead, and the drop is counted (below): the receive engine's 4-deep LOST
+FIFO (R6) and the transmit engine's 4-deep UNDERRUN FIFO (T9) when full, and
+the highway bank's and the maps' pending flag (one per highway and type,
+keeping the newest state) when a new event finds it still set. The writer
+allocates the next slot (``alloc``) and puts the entry into the fenced queue
+(fenced on the write it reports, if any); several event writes can be
+outstanding. ``EQ_PROD`` advances, in order, as their acknowledges
+arrive, and only then does the coalescing logic count them. Drops: an event
+that finds the queue full (``alloc - EQ_CONS == size``) is not written, and
+one that a source could not keep never reaches staging; ``EQ_LOST`` counts
+both; ``IRQ_STATUS.OVERFLOW`` is set at the first drop; when space
 returns, the next entry written is an OVERFLOW event carrying the count N,
 and ``EQ_LOST`` is reduced by N (drops after N was taken stay counted). An event
 write that gets ERR leaves a hole: ``EQ_PROD`` passes it, ``EQ_LOST`` counts
@@ -1121,7 +1129,7 @@ request FIFOs (rx, tx)      1,024  each channel at most once (``queued``)
 dma service table           4      one entry per transaction in flight
 wbm work queue              4      four transactions outstanding
 wbm fenced queue            8      status + event per frame end; completions wait when full
-event staging FIFO          16     bursts of 16 highways or frame ends; overflow counted
+event staging FIFO          16     bursts of 16 highways or frame ends; drops counted
 command FIFO                8      slave stalls when full; only reset makes the executor wait
 ==========================  =====  ==============================================================
 

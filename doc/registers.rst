@@ -76,9 +76,11 @@ Offset   Name              Type  Fields
 0x034    ``EQ_SIZE``       RW    [3:0] log2 of entries, 4..15 (reset 4)
 0x038    ``EQ_PROD``       RO    [15:0] producer count (free running)
 0x03C    ``EQ_CONS``       RW    [15:0] consumer count, written by software
-0x040    ``EQ_LOST``       RO    [15:0] events not written (queue full, or the
-                                 write got ERR), saturating; reduced by N
-                                 when an OVERFLOW event carrying N is written
+0x040    ``EQ_LOST``       RO    [15:0] events not written (queue full, the
+                                 write got ERR, ``CTRL.EQ_EN`` = 0, or dropped
+                                 by its source while the event path was
+                                 blocked), saturating; reduced by N when an
+                                 OVERFLOW event carrying N is written
 0x044    ``IRQ_STATUS``    W1C   [0] ``EV`` coalesced events (a level, read-only:
                                  see below), [1] ``OVERFLOW``, [2] ``BUS_ERR``,
                                  [3] ``LOA`` (sticky, write 1 to clear); ``BUS_ERR``
@@ -262,7 +264,9 @@ Type   Name              ``INFO``
                          gained (also the first alignment after reset)
 9      ``CLK_LOSS``      [0] 1 no words for 25.6 us (minimal 102 us), 0 words again
 10     ``TXF_UFL``       0; transmit FIFO underflow on highway ``CHAN``
-11     ``OVERFLOW``      number of events not written (saturating at 65,535)
+11     ``OVERFLOW``      number of events not written (saturating at 65,535): queue
+                         full, ``CTRL.EQ_EN`` = 0, write ERR, or dropped by its
+                         source while the event path was blocked
 =====  ================  ==================================================================
 
 Pool words (internal, for reference)

@@ -843,8 +843,9 @@ asynchronous FIFOs never overflow or underflow; no transmit FIFO underflow while
 aligned; a receive status write or transmit write-back is never issued before
 the last acknowledge of its frame's data; at most four bursts outstanding;
 forwarded receive context equals a shadow reference; the request FIFO never
-holds a channel twice; event producer never passes the consumer; a receive
-start on a running channel leaves its context unchanged.
+holds a channel twice; event producer never passes the consumer; an event that
+its source cannot keep is counted in ``EQ_LOST``, never dropped unseen; a
+receive start on a running channel leaves its context unchanged.
 
 Cover points
 ------------

@@ -1,31 +1,32 @@
 // Highway interface: one mdh_hwy_lane per highway, and in the core clock the
 // CLK_LOSS watchdogs, the streams of lanes that are down (mdh_hwy_fill), status
-// levels and pulses, and the highway events.
+// levels and pulses, and the highway events (an event that finds its flag still
+// pending is dropped and reported to the event unit's count).
 module mdh_hwy_bank
   import mdh_pkg::*;
 #(
   parameter bit TxEnable = 1'b1  // 0: all ones on every line, no transmit requests
 ) (
-  input  logic                                            clk_i,
-  input  logic                                            rst_ni,
-  input  logic                                            rst_async_ni,
-  input  logic                                            enable_i,
-  input  logic             [mdh_cfg_pkg::NumHighways-1:0] hw_clk_i,
-  input  logic             [mdh_cfg_pkg::NumHighways-1:0] hw_fp_i,
-  input  logic             [mdh_cfg_pkg::NumHighways-1:0] hw_rxd_i,
-  output logic             [mdh_cfg_pkg::NumHighways-1:0] hw_txd_o,
-         mdh_hwy_rx_if.hwy                                rx,
-         mdh_hwy_tx_if.hwy                                tx,
-         mdh_stream_if.src                                ev,
-  output logic             [mdh_cfg_pkg::NumHighways-1:0] aligned_o,
-  output logic             [mdh_cfg_pkg::NumHighways-1:0] clk_ok_o,
-  output logic             [mdh_cfg_pkg::NumHighways-1:0] fp_err_o,
-  output logic             [mdh_cfg_pkg::NumHighways-1:0] txf_ufl_o
+  input  logic                                              clk_i,
+  input  logic                                              rst_ni,
+  input  logic                                              rst_async_ni,
+  input  logic                                              enable_i,
+  input  logic             [  mdh_cfg_pkg::NumHighways-1:0] hw_clk_i,
+  input  logic             [  mdh_cfg_pkg::NumHighways-1:0] hw_fp_i,
+  input  logic             [  mdh_cfg_pkg::NumHighways-1:0] hw_rxd_i,
+  output logic             [  mdh_cfg_pkg::NumHighways-1:0] hw_txd_o,
+         mdh_hwy_rx_if.hwy                                  rx,
+         mdh_hwy_tx_if.hwy                                  tx,
+         mdh_stream_if.src                                  ev,
+  output logic             [3*mdh_cfg_pkg::NumHighways-1:0] ev_lost_o,
+  output logic             [  mdh_cfg_pkg::NumHighways-1:0] aligned_o,
+  output logic             [  mdh_cfg_pkg::NumHighways-1:0] clk_ok_o,
+  output logic             [  mdh_cfg_pkg::NumHighways-1:0] fp_err_o,
+  output logic             [  mdh_cfg_pkg::NumHighways-1:0] txf_ufl_o
 );
   localparam int unsigned H = mdh_cfg_pkg::NumHighways;
   localparam int unsigned WdW = $clog2(mdh_cfg_pkg::ClkLossCycles);
   localparam logic [WdW-1:0] WdLast = WdW'(mdh_cfg_pkg::ClkLossCycles - 1);
-  localparam int unsigned DropW = 8;
   localparam int unsigned RateW = $clog2(FrameCycles);
   localparam logic [RateW-1:0] RateSlots = RateW'(mdh_cfg_pkg::NumSlots);
   localparam logic [RateW-1:0] RateWrap = RateW'(FrameCycles - mdh_cfg_pkg::NumSlots);
@@ -156,12 +157,9 @@ module mdh_hwy_bank
   logic [H-1:0] loa_pend_q, loa_info_q, clk_pend_q, clk_info_q, ufl_pend_q;
   logic [H-1:0] loa_take, clk_take, ufl_take, any_pend;
   logic [HwyW-1:0] sel;
-  logic sel_valid, ev_load, ev_drop;
+  logic sel_valid, ev_load;
   logic ev_valid_q;
   event_t ev_q, ev_d;
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [DropW-1:0] ev_drop_cnt_q;  // debug only: the bound checker asserts no drop ever happens
-  /* verilator lint_on UNUSEDSIGNAL */
 
   assign loa_new  = aligned_d ^ aligned_q;
   assign clk_new  = loss_set | loss_clr;
@@ -207,19 +205,23 @@ module mdh_hwy_bank
     end
   end
 
-  // A new event on a flag still pending is dropped (the flag keeps the newest state).
-  assign ev_drop = |((loa_new & loa_pend_q & ~loa_take) | (clk_new & clk_pend_q & ~clk_take)
-      | (ufl_new & ufl_pend_q & ~ufl_take));
+  // A new event on a flag still pending is dropped (the flag keeps the newest state)
+  // and counted in EQ_LOST: holding it would need a queue per highway. One bit per
+  // highway: LOA, then CLK_LOSS, then TXF_UFL.
+  assign ev_lost_o = {
+    ufl_new & ufl_pend_q & ~ufl_take,
+    clk_new & clk_pend_q & ~clk_take,
+    loa_new & loa_pend_q & ~loa_take
+  };
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      loa_pend_q    <= '0;
-      loa_info_q    <= '0;
-      clk_pend_q    <= '0;
-      clk_info_q    <= '0;
-      ufl_pend_q    <= '0;
-      ev_valid_q    <= 1'b0;
-      ev_drop_cnt_q <= '0;
+      loa_pend_q <= '0;
+      loa_info_q <= '0;
+      clk_pend_q <= '0;
+      clk_info_q <= '0;
+      ufl_pend_q <= '0;
+      ev_valid_q <= 1'b0;
     end else begin
       loa_pend_q <= (loa_pend_q & ~loa_take) | loa_new;
       loa_info_q <= (loa_info_q & ~loa_new) | (~aligned_d & loa_new);  // 1 declared
@@ -230,9 +232,6 @@ module mdh_hwy_bank
         ev_valid_q <= 1'b1;
       end else if (ev.ready) begin
         ev_valid_q <= 1'b0;
-      end
-      if (ev_drop && ev_drop_cnt_q != '1) begin
-        ev_drop_cnt_q <= ev_drop_cnt_q + DropW'(1);
       end
     end
   end

@@ -12,6 +12,7 @@ module mdh_tsmap
   input  logic             [mdh_cfg_pkg::NumHighways-1:0] swap_req_i,
   output logic             [mdh_cfg_pkg::NumHighways-1:0] busy_o,
          mdh_stream_if.src                                ev,
+  output logic                                            ev_lost_o,   // a MAP_SWAPPED dropped
   output logic                                            init_done_o
 );
   localparam int unsigned H = mdh_cfg_pkg::NumHighways;
@@ -21,7 +22,6 @@ module mdh_tsmap
   localparam int unsigned SelBit = HwyW + SlotW;  // word-address bit of the active half
   localparam int unsigned BufDepth = 4;  // copy reads in flight or buffered
   localparam int unsigned BufW = $clog2(BufDepth);
-  localparam int unsigned DropW = 8;
 
   typedef struct packed {
     logic             bank;
@@ -286,11 +286,8 @@ module mdh_tsmap
   ////// MAP_SWAPPED events //////
   logic [H-1:0] ev_pend_q, ev_take, ev_new;
   logic [HwyW-1:0] ev_hwy;
-  logic ev_sel_valid, ev_load, ev_drop, ev_valid_q;
+  logic ev_sel_valid, ev_load, ev_valid_q;
   event_t ev_q;
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [DropW-1:0] ev_drop_cnt_q;  // debug only: the bound checker asserts no drop ever happens
-  /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin
     ev_new = '0;
@@ -310,22 +307,19 @@ module mdh_tsmap
     ev_take = '0;
     ev_take[ev_hwy] = ev_load;
   end
-  assign ev_drop = |(ev_new & ev_pend_q & ~ev_take);
+  // A swap done while its highway's event is still pending: dropped and counted in EQ_LOST.
+  assign ev_lost_o = |(ev_new & ev_pend_q & ~ev_take);
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      ev_pend_q     <= '0;
-      ev_valid_q    <= 1'b0;
-      ev_drop_cnt_q <= '0;
+      ev_pend_q  <= '0;
+      ev_valid_q <= 1'b0;
     end else begin
       ev_pend_q <= (ev_pend_q & ~ev_take) | ev_new;
       if (ev_load) begin
         ev_valid_q <= 1'b1;
       end else if (ev.ready) begin
         ev_valid_q <= 1'b0;
-      end
-      if (ev_drop && ev_drop_cnt_q != '1) begin
-        ev_drop_cnt_q <= ev_drop_cnt_q + DropW'(1);
       end
     end
   end

@@ -4,19 +4,22 @@
 // interrupt coalescing.
 module mdh_evq
   import mdh_pkg::*;
-(
-  input  logic               clk_i,
-  input  logic               rst_ni,
-         mdh_stream_if.snk   ev_hwy,
-         mdh_stream_if.snk   ev_rx_map,
-         mdh_stream_if.snk   ev_tx_map,
-         mdh_stream_if.snk   ev_rx,
-         mdh_stream_if.snk   ev_tx,
-         mdh_stream_if.snk   ev_dma,
-         mdh_stream_if.snk   ev_cmd,
-         mdh_fence_if.src    ev_wr,
-         mdh_evq_regs_if.evq regs,
-  output logic               irq_o
+#(
+  parameter int unsigned NumLost = 1  // lost-event strobes from the sources that cannot wait
+) (
+  input  logic                             clk_i,
+  input  logic                             rst_ni,
+  input  logic               [NumLost-1:0] lost_i,     // one bit per event a source could not keep
+         mdh_stream_if.snk                 ev_hwy,
+         mdh_stream_if.snk                 ev_rx_map,
+         mdh_stream_if.snk                 ev_tx_map,
+         mdh_stream_if.snk                 ev_rx,
+         mdh_stream_if.snk                 ev_tx,
+         mdh_stream_if.snk                 ev_dma,
+         mdh_stream_if.snk                 ev_cmd,
+         mdh_fence_if.src                  ev_wr,
+         mdh_evq_regs_if.evq               regs,
+  output logic                             irq_o
 );
   localparam int unsigned NumSrc = 7;
   localparam int unsigned StageDepth = 16;
@@ -26,7 +29,9 @@ module mdh_evq
   typedef logic [NumSrc-1:0] src_vec_t;
 
   ////// Round robin into the staging FIFO //////
-  // Every source can wait, so a full staging FIFO back-pressures; nothing drops here.
+  // A full staging FIFO back-pressures the sources. The DMA and the command executor
+  // wait; the engines, the highway bank and the maps drop what they cannot keep and
+  // report it on lost_i, which counts as a drop here.
   src_vec_t src_valid, src_grant, rr_mask_q;
   event_t [NumSrc-1:0] src_data;
   event_t st_in, st_head;
@@ -98,6 +103,20 @@ module mdh_evq
   );
   assign st_empty = !u_stage_valid;
 
+  ////// Events lost at the sources //////
+  localparam int unsigned SrcLostW = $clog2(NumLost + 1);
+  logic [SrcLostW-1:0] src_lost_q;
+  logic src_lost;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      src_lost_q <= '0;
+    end else begin
+      src_lost_q <= SrcLostW'($countones(lost_i));
+    end
+  end
+  assign src_lost = (src_lost_q != '0);
+
   ////// Queue writer //////
   logic [15:0] alloc_q, prod_q, lost_q, ovf_idx_q, ovf_n_q;
   logic lost_pend_q, ovf_out_q;
@@ -166,15 +185,16 @@ module mdh_evq
           ovf_out_q <= 1'b0;
         end
       end
-      // EQ_LOST: drops and holes count; an OVERFLOW written takes its N off; a failed
-      // OVERFLOW gives its N back.
+      // EQ_LOST: drops here and at the sources and holes count; an OVERFLOW written
+      // takes its N off; a failed OVERFLOW gives its N back.
       lost_sum = 18'(ovf_push ? 16'd0 : lost_q) + 18'(ev_drop) + 18'(hole)
-          + 18'(ovf_fail ? ovf_n_q : 16'd0);
+          + 18'(ovf_fail ? ovf_n_q : 16'd0) + 18'(src_lost_q);
       lost_q <= (lost_sum > 18'h0FFFF) ? 16'hFFFF : lost_sum[15:0];
-      if (ovf_push) begin
-        lost_pend_q <= 1'b0;
-      end else if (ev_drop || ovf_fail) begin
+      // A drop in the cycle of an OVERFLOW write is left for the next one.
+      if (ev_drop || src_lost || ovf_fail) begin
         lost_pend_q <= 1'b1;
+      end else if (ovf_push) begin
+        lost_pend_q <= 1'b0;
       end
       if (load) begin
         wr_valid_q <= ovf_push || ev_write;
@@ -227,7 +247,7 @@ module mdh_evq
       irq_q     <= 1'b0;
     end else begin
       // Sticky: a new cause wins over a clear in the same cycle.
-      ovf_q     <= (ovf_q && !regs.irq_w1c[1]) || ev_drop;
+      ovf_q     <= (ovf_q && !regs.irq_w1c[1]) || ev_drop || src_lost;
       bus_err_q <= (bus_err_q && !regs.irq_w1c[2]) || (done && ev_wr.done_err);
       loa_q     <= (loa_q && !regs.irq_w1c[3]) || loa_in;
       // The timer measures from the first unacknowledged event; writing EQ_CONS restarts it.

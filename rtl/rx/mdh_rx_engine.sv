@@ -16,6 +16,7 @@ module mdh_rx_engine
          mdh_mirror_if.peer  rp_mirror,
          mdh_svc_if.eng      svc,
          mdh_stream_if.src   ev,
+  output logic               ev_lost_o,   // a LOST event found its FIFO full
   output logic               init_done_o
 );
   localparam int unsigned C = mdh_cfg_pkg::NumChannels;
@@ -540,11 +541,14 @@ module mdh_rx_engine
     .data_o (ev_fifo_data),
     .count_o(ev_fifo_count)
   );
-  assign ev.valid = ev_fifo_valid;
-  assign ev.data  = ev_fifo_data;
+  assign ev.valid  = ev_fifo_valid;
+  assign ev.data   = ev_fifo_data;
+
+  // Holding R0 back would stall every highway: a LOST event with no room is
+  // dropped and counted in EQ_LOST instead.
+  assign ev_lost_o = s6_lost && ev_fifo_full;
 
   // Unused: the aligned flag (the highway already replaced unaligned bytes by 0xFF).
   logic unused;
-  assign unused = &{1'b0, ev_fifo_full, tok_fifo_count, ev_fifo_count, s2_cmd.dir, w_q.tok, w_q.op,
-                    w_q.cmd_tag};
+  assign unused = &{1'b0, tok_fifo_count, ev_fifo_count, s2_cmd.dir, w_q.tok, w_q.op, w_q.cmd_tag};
 endmodule

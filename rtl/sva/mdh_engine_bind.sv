@@ -27,6 +27,7 @@ module mdh_engine_bind;
     .q_count_i  (q_count),
     .ev_push_i  (s6_lost),
     .ev_full_i  (ev_fifo_full),
+    .ev_lost_i  (ev_lost_o),
     .ev_valid_i (ev.valid),
     .ev_ready_i (ev.ready),
     .ev_data_i  (ev.data)

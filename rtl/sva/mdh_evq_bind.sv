@@ -1,9 +1,14 @@
 // Binds the event-unit checker to mdh_evq (simulation and lint only).
 bind mdh_evq mdh_evq_chk #(
-  .NumSrc(NumSrc)
+  .NumSrc (NumSrc),
+  .NumLost(NumLost)
 ) u_evq_chk (
   .clk_i,
   .rst_ni,
+  .lost_i(lost_i),
+  .lost_pend(lost_pend_q),
+  .eq_lost(lost_q),
+  .irq_ovf(ovf_q),
   .src_valid(src_valid),
   .src_ready({
     ev_cmd.ready,

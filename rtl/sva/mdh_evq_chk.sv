@@ -1,31 +1,36 @@
 // Checker bound to mdh_evq: source and fenced-write handshakes, answers only for
-// outstanding writes, the producer never passing the consumer, and EQ_EN / EQ_BUSY.
-// Simulation only.
+// outstanding writes, the producer never passing the consumer, EQ_EN / EQ_BUSY,
+// and events lost at the sources counted. Simulation only.
 module mdh_evq_chk
   import mdh_pkg::*;
 #(
-  parameter int unsigned NumSrc = 7
+  parameter int unsigned NumSrc  = 7,
+  parameter int unsigned NumLost = 1
 ) (
-  input logic                clk_i,
-  input logic                rst_ni,
-  input logic   [NumSrc-1:0] src_valid,
-  input logic   [NumSrc-1:0] src_ready,
-  input event_t [NumSrc-1:0] src_data,
-  input logic                wr_valid,
-  input logic                wr_ready,
-  input logic   [      31:0] wr_addr,
-  input logic   [      31:0] wr_data,
-  input logic                wr_dep_valid,
-  input logic   [  TagW-1:0] wr_dep_tag,
-  input logic                done_valid,
-  input logic                cfg_wr,
-  input logic                alloc,
-  input logic   [      15:0] alloc_cnt,
-  input logic   [      15:0] prod_cnt,
-  input logic   [      15:0] cons_cnt,
-  input logic   [      16:0] qsize,
-  input logic                eq_en,
-  input logic                eq_busy
+  input logic                 clk_i,
+  input logic                 rst_ni,
+  input logic   [NumLost-1:0] lost_i,
+  input logic                 lost_pend,
+  input logic   [       15:0] eq_lost,
+  input logic                 irq_ovf,
+  input logic   [ NumSrc-1:0] src_valid,
+  input logic   [ NumSrc-1:0] src_ready,
+  input event_t [ NumSrc-1:0] src_data,
+  input logic                 wr_valid,
+  input logic                 wr_ready,
+  input logic   [       31:0] wr_addr,
+  input logic   [       31:0] wr_data,
+  input logic                 wr_dep_valid,
+  input logic   [   TagW-1:0] wr_dep_tag,
+  input logic                 done_valid,
+  input logic                 cfg_wr,
+  input logic                 alloc,
+  input logic   [       15:0] alloc_cnt,
+  input logic   [       15:0] prod_cnt,
+  input logic   [       15:0] cons_cnt,
+  input logic   [       16:0] qsize,
+  input logic                 eq_en,
+  input logic                 eq_busy
 );
   logic [15:0] used;
   assign used = alloc_cnt - cons_cnt;
@@ -59,6 +64,12 @@ module mdh_evq_chk
   a_off_no_write :
   assert property (@(posedge clk_i) disable iff (!rst_ni) alloc |-> eq_en);
   // An entry is written only into a free slot.
+  // An event lost at a source shows in EQ_LOST and IRQ_STATUS.OVERFLOW, and an
+  // OVERFLOW event will report it.
+  a_src_lost_counted :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      lost_i != '0 |=> ##1 lost_pend && irq_ovf && (eq_lost != '0))
+  else $error("an event lost at a source was not counted");
   a_no_pass_consumer :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       alloc && !cfg_wr |-> {1'b0, used} < qsize);

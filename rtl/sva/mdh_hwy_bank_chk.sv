@@ -1,31 +1,35 @@
-// Checker bound to mdh_hwy_bank: event stream rules, no event dropped, status
-// pulses one cycle wide; per highway, the streams to the engines hold, fill and
-// real requests never mix, and bytes go out for real requests only.
+// Checker bound to mdh_hwy_bank: event stream rules, every event sent, pending or
+// reported lost (ev_* per type LOA, CLK_LOSS, TXF_UFL and highway), status pulses
+// one cycle wide; per highway, the streams to the engines hold, fill and real
+// requests never mix, and bytes go out for real requests only.
 module mdh_hwy_bank_chk
   import mdh_pkg::*;
 #(
   localparam int unsigned H = mdh_cfg_pkg::NumHighways
 ) (
-  input logic             clk_i,
-  input logic             rst_ni,
-  input logic             ev_valid_i,
-  input logic             ev_ready_i,
-  input event_t           ev_data_i,
-  input logic             ev_drop_i,
-  input logic     [H-1:0] fp_err_i,
-  input logic     [H-1:0] txf_ufl_i,
-  input logic             tick_i,
-  input logic     [H-1:0] lane_up_i,
-  input logic     [H-1:0] clk_loss_i,
-  input logic     [H-1:0] lane_rx_valid_i,
-  input logic     [H-1:0] lane_req_valid_i,
-  input logic     [H-1:0] rx_valid_i,
-  input logic     [H-1:0] rx_ready_i,
-  input rx_word_t [H-1:0] rx_data_i,
-  input logic     [H-1:0] req_valid_i,
-  input logic     [H-1:0] req_ready_i,
-  input tx_req_t  [H-1:0] req_data_i,
-  input logic     [H-1:0] byte_valid_i
+  input logic                    clk_i,
+  input logic                    rst_ni,
+  input logic                    ev_valid_i,
+  input logic                    ev_ready_i,
+  input event_t                  ev_data_i,
+  input logic     [  2:0][H-1:0] ev_new_i,
+  input logic     [  2:0][H-1:0] ev_pend_i,
+  input logic     [  2:0][H-1:0] ev_take_i,
+  input logic     [  2:0][H-1:0] ev_lost_i,
+  input logic     [H-1:0]        fp_err_i,
+  input logic     [H-1:0]        txf_ufl_i,
+  input logic                    tick_i,
+  input logic     [H-1:0]        lane_up_i,
+  input logic     [H-1:0]        clk_loss_i,
+  input logic     [H-1:0]        lane_rx_valid_i,
+  input logic     [H-1:0]        lane_req_valid_i,
+  input logic     [H-1:0]        rx_valid_i,
+  input logic     [H-1:0]        rx_ready_i,
+  input rx_word_t [H-1:0]        rx_data_i,
+  input logic     [H-1:0]        req_valid_i,
+  input logic     [H-1:0]        req_ready_i,
+  input tx_req_t  [H-1:0]        req_data_i,
+  input logic     [H-1:0]        byte_valid_i
 );
   // Core cycles per timeslot at the nominal rate, rounded up.
   localparam int unsigned SlotCycles = (FrameCycles + mdh_cfg_pkg::NumSlots - 1)
@@ -44,9 +48,16 @@ module mdh_hwy_bank_chk
       ev_valid_i |-> (ev_data_i.chan < RegChanW'(H)) && !ev_data_i.fenced && !ev_data_i.dir
       && (ev_data_i.ev_type inside {EvLoa, EvClkLoss, EvTxfUfl}))
   else $error("malformed highway event");
-  a_no_ev_drop :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !ev_drop_i)
-  else $error("highway event dropped");
+  // An event is sent, kept pending or reported to EQ_LOST: never gone unseen.
+  for (genvar t = 0; t < 3; t++) begin : gen_ev_type
+    for (genvar h = 0; h < H; h++) begin : gen_ev_hwy
+      a_ev_counted :
+      assert property (@(posedge clk_i) disable iff (!rst_ni) 1'b1 |=> 2'(ev_pend_i[t][h]) == $past(
+          2'(ev_pend_i[t][h]) + 2'(ev_new_i[t][h]) - 2'(ev_take_i[t][h]) - 2'(ev_lost_i[t][h])
+      ))
+      else $error("highway %0d event type %0d dropped without being counted", h, t);
+    end
+  end
 
   for (genvar h = 0; h < H; h++) begin : gen_pulse
     a_fp_err_pulse :

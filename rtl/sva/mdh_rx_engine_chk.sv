@@ -30,6 +30,7 @@ module mdh_rx_engine_chk
   input logic    [      4:0] q_count_i,
   input logic                ev_push_i,
   input logic                ev_full_i,
+  input logic                ev_lost_i,
   input logic                ev_valid_i,
   input logic                ev_ready_i,
   input event_t              ev_data_i
@@ -89,10 +90,13 @@ module mdh_rx_engine_chk
   a_queue :
   assert property (@(posedge clk_i) disable iff (!rst_ni) q_count_i <= 5'd16)
   else $error("rx pool write queue overflow: %0d", q_count_i);
-  // A LOST event is never dropped.
+  // A LOST event that finds no room is reported to EQ_LOST, never dropped unseen.
   a_ev_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) ev_push_i |-> !ev_full_i)
-  else $error("rx LOST event dropped");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ev_push_i && ev_full_i |-> ev_lost_i)
+  else $error("rx LOST event dropped without being counted");
+  a_ev_lost_real :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ev_lost_i |-> ev_push_i && ev_full_i)
+  else $error("rx LOST event counted lost but kept");
   a_ev_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (ev_valid_i && !ev_ready_i) |=> (ev_valid_i && $stable(

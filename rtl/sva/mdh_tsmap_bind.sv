@@ -20,6 +20,9 @@ module mdh_tsmap_bind;
     .ev_valid_i   (ev_valid_q),
     .ev_ready_i   (ev.ready),
     .ev_data_i    (ev_q),
-    .ev_drop_i    (ev_drop)
+    .ev_new_i     (ev_new),
+    .ev_pend_i    (ev_pend_q),
+    .ev_take_i    (ev_take),
+    .ev_lost_i    (ev_lost_o)
   );
 endmodule

@@ -1,5 +1,6 @@
 // Checker bound to mdh_tsmap: after the sweep every RAM write goes to a shadow
-// copy, refused writes never reach the RAM, swaps only when pending, events held.
+// copy, refused writes never reach the RAM, swaps only when pending, events held
+// and each one sent, pending or reported lost.
 module mdh_tsmap_chk
   import mdh_pkg::*;
 #(
@@ -24,7 +25,10 @@ module mdh_tsmap_chk
   input logic                  ev_valid_i,
   input logic                  ev_ready_i,
   input event_t                ev_data_i,
-  input logic                  ev_drop_i
+  input logic   [       H-1:0] ev_new_i,
+  input logic   [       H-1:0] ev_pend_i,
+  input logic   [       H-1:0] ev_take_i,
+  input logic                  ev_lost_i
 );
   logic wr_bank;
   logic [HwyW-1:0] wr_hwy;
@@ -62,7 +66,16 @@ module mdh_tsmap_chk
       ev_valid_i |-> (ev_data_i.ev_type == EvMapSwapped) && (ev_data_i.chan < RegChanW'(H))
       && !ev_data_i.fenced)
   else $error("malformed map event");
-  a_no_ev_drop :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !ev_drop_i)
-  else $error("map event dropped");
+  // A swap's event is sent, kept pending or reported to EQ_LOST: never gone unseen
+  // (at most one swap completes per cycle).
+  a_ev_one_new :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(ev_new_i))
+  else $error("two map swaps completed in one cycle");
+  for (genvar h = 0; h < H; h++) begin : gen_ev_hwy
+    a_ev_counted :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) 1'b1 |=> 2'(ev_pend_i[h]) == $past(
+        2'(ev_pend_i[h]) + 2'(ev_new_i[h]) - 2'(ev_take_i[h]) - 2'(ev_lost_i && ev_new_i[h])
+    ))
+    else $error("map event of highway %0d dropped without being counted", h);
+  end
 endmodule

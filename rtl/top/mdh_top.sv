@@ -80,6 +80,11 @@ module mdh_top
   mdh_stream_if #(.data_t(event_t)) ev_cmd ();
   mdh_fence_if ev_wr ();
   mdh_evq_regs_if evq_regs ();
+  // Events dropped by sources that cannot wait, counted by the event unit.
+  logic [3*H-1:0] ev_lost_hwy;
+  logic ev_lost_rx_map, ev_lost_tx_map, ev_lost_rx, ev_lost_tx;
+  logic [$bits(ev_lost_hwy)+3:0] ev_lost;
+  assign ev_lost = {ev_lost_tx, ev_lost_rx, ev_lost_tx_map, ev_lost_rx_map, ev_lost_hwy};
 
   ////// Status between units //////
   logic enable;
@@ -107,6 +112,7 @@ module mdh_top
     .rx          (hwy_rx),
     .tx          (hwy_tx),
     .ev          (ev_hwy),
+    .ev_lost_o   (ev_lost_hwy),
     .aligned_o   (hwy_aligned),
     .clk_ok_o    (hwy_clk_ok),
     .fp_err_o    (hwy_fp_err),
@@ -124,6 +130,7 @@ module mdh_top
     .swap_req_i (rx_swap_req),
     .busy_o     (rx_map_busy),
     .ev         (ev_rx_map),
+    .ev_lost_o  (ev_lost_rx_map),
     .init_done_o(init_done_rx_map)
   );
 
@@ -137,6 +144,7 @@ module mdh_top
     .swap_req_i (tx_swap_req),
     .busy_o     (tx_map_busy),
     .ev         (ev_tx_map),
+    .ev_lost_o  (ev_lost_tx_map),
     .init_done_o(init_done_tx_map)
   );
 
@@ -155,6 +163,7 @@ module mdh_top
     .rp_mirror  (rx_rp_mirror),
     .svc        (rx_svc),
     .ev         (ev_rx),
+    .ev_lost_o  (ev_lost_rx),
     .init_done_o(init_done_rx)
   );
 
@@ -172,6 +181,7 @@ module mdh_top
     .rp_mirror  (tx_rp_mirror),
     .svc        (tx_svc),
     .ev         (ev_tx),
+    .ev_lost_o  (ev_lost_tx),
     .init_done_o(init_done_tx)
   );
 
@@ -270,9 +280,12 @@ module mdh_top
     .ev         (ev_cmd)
   );
 
-  mdh_evq u_evq (
+  mdh_evq #(
+    .NumLost($bits(ev_lost))
+  ) u_evq (
     .clk_i,
     .rst_ni   (rst_n),
+    .lost_i   (ev_lost),
     .ev_hwy   (ev_hwy),
     .ev_rx_map(ev_rx_map),
     .ev_tx_map(ev_tx_map),

@@ -16,6 +16,7 @@ module mdh_tx_engine
          mdh_mirror_if.owner rp_mirror,
          mdh_svc_if.eng      svc,
          mdh_stream_if.src   ev,
+  output logic               ev_lost_o,   // an UNDERRUN event found its FIFO full
   output logic               init_done_o
 );
   localparam int unsigned C = mdh_cfg_pkg::NumChannels;
@@ -465,6 +466,8 @@ module mdh_tx_engine
     ur_ev.chan = RegChanW'(s9_q.chan);
     ur_ev.info = 16'(s9_ctx.sent - 8'd1);
   end
+  // T9 cannot wait: an UNDERRUN event with no room is dropped and counted in EQ_LOST.
+  assign ev_lost_o = s9_q.valid && s9_underrun && ev_full;
 
   mdh_fifo #(
     .Width($bits(event_t)),
@@ -484,7 +487,7 @@ module mdh_tx_engine
   assign ev.data  = ev_data;
 
   logic unused;
-  assign unused = &{1'b0, enable_i, ev_full, ev_count, tok_fifo_count, pool.rvalid, hwy.byte_ready,
+  assign unused = &{1'b0, enable_i, ev_count, tok_fifo_count, pool.rvalid, hwy.byte_ready,
                     s8_cfg.fcs32, s9_ctx.abort_req, hold_full, s2_cmd.dir, s9_cfg.fcs32,
                     s9_cfg.idle_ones, s9_cfg.min_flags, s9_cfg.pool_base, s9_q.mask,
                     s9_q.need, s9_q.line_ok, head.valid};

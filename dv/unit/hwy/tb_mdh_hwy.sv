@@ -22,6 +22,7 @@ module tb_mdh_hwy
   mdh_hwy_rx_if rx ();
   mdh_hwy_tx_if tx ();
   mdh_stream_if #(.data_t(event_t)) ev ();
+  logic [3*H-1:0] ev_lost;
 
   mdh_rst_sync u_rst_sync (
     .clk_i (clk),
@@ -43,6 +44,7 @@ module tb_mdh_hwy
     .rx          (rx),
     .tx          (tx),
     .ev          (ev),
+    .ev_lost_o   (ev_lost),
     .aligned_o   (aligned),
     .clk_ok_o    (clk_ok),
     .fp_err_o    (fp_err),
@@ -190,6 +192,8 @@ module tb_mdh_hwy
           endcase
         end
       end
+      // Ready half the time drains every flag before its next event.
+      if (ev_lost != '0) fail($sformatf("events dropped: %b", ev_lost));
       ev.ready <= ($urandom_range(0, 99) < 50);
     end
   end

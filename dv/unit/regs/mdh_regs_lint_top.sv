@@ -264,6 +264,7 @@ module mdh_regs_lint_top
   mdh_evq u_evq (
     .clk_i,
     .rst_ni,
+    .lost_i(1'b0),
     .ev_hwy(ev_hwy),
     .ev_rx_map(ev_rx_map),
     .ev_tx_map(ev_tx_map),

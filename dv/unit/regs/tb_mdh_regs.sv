@@ -95,6 +95,7 @@ module tb_mdh_regs;
   mdh_evq u_evq (
     .clk_i    (clk),
     .rst_ni   (rst_n),
+    .lost_i   (1'b0),
     .ev_hwy   (ev_src[0]),
     .ev_rx_map(ev_src[1]),
     .ev_tx_map(ev_src[2]),

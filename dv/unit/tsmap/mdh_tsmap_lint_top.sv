@@ -23,6 +23,7 @@ module mdh_tsmap_lint_top
   output logic                                      ev_valid_o,
   input  logic                                      ev_ready_i,
   output event_t                                    ev_data_o,
+  output logic                                      ev_lost_o,
   output logic                                      init_done_o
 );
   mdh_map_if map ();
@@ -56,6 +57,7 @@ module mdh_tsmap_lint_top
     .swap_req_i,
     .busy_o,
     .ev (ev),
+    .ev_lost_o,
     .init_done_o
   );
 endmodule

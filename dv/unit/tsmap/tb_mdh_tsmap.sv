@@ -18,7 +18,7 @@ module tb_mdh_tsmap;
   mdh_regbus_if bus ();
   mdh_stream_if #(.data_t(event_t)) ev ();
   logic [H-1:0] swap_req, busy;
-  logic init_done;
+  logic init_done, ev_lost;
 
   mdh_tsmap #(
     .Dir(1'b1)
@@ -30,6 +30,7 @@ module tb_mdh_tsmap;
     .swap_req_i (swap_req),
     .busy_o     (busy),
     .ev         (ev),
+    .ev_lost_o  (ev_lost),
     .init_done_o(init_done)
   );
 
@@ -181,6 +182,8 @@ module tb_mdh_tsmap;
           rd_list.push_back(16'((int'(h) * S) + i));  // shadow must now equal active
         end
       end
+      // At this ready rate an event leaves long before its highway can swap again.
+      if (ev_lost) fail("MAP_SWAPPED dropped");
       ev.ready <= ($urandom_range(0, 99) < 60);
 
       // Next engine request; a pending swap flips before its read.
