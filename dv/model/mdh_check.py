@@ -112,8 +112,9 @@ def compare_tx(c, exp, got, fails):
         fails.append('channel %d transmit: %s' % (c, e))
     got = [g for g in got if not g.startswith('ERROR')]
     for n, (e, g) in enumerate(zip(exp, got)):
-        if e == g:
-            continue
+        if g in e.split('|'):
+            continue                # one of the outcomes allowed
+        e = e.split('|')[-1]        # a frame that matches none: against the whole frame
         if 'ABORT' in (e, g):
             fails.append('channel %d frame %d: expected %s got %s'
                          % (c, n, 'abort' if e == 'ABORT' else 'frame',
@@ -148,6 +149,8 @@ def compare_tx_cut(c, frames, cuts, not_before, fails):
             fails.append('channel %d frame %d starts at channel bit %d, the model placed it at '
                          '%d: the line loss did not fall in its %s'
                          % (c, n, g.first, cut['first'], cut['at']))
+        elif g.kind == 'close' and g.octets.hex() == cut.get('whole'):
+            pass                    # the documents allow the whole frame here
         elif g.kind == 'close' or g.octets.hex() != cut['octets']:
             fails.append('channel %d frame %d: expected an abort after %d octets (line lost in '
                          'its %s), got %s of %d octets %s'
@@ -593,6 +596,11 @@ def check(case, rundir, write_decoded=True, parts=('rx', 'tx', 'events', 'figure
     for c in info['rx_chans'] if 'rx' in parts else []:
         e = parse_rx(read_lines(os.path.join(exp, 'rx_ch%d.txt' % c)))
         g = parse_rx(read_lines(os.path.join(out, 'rx_ch%d.txt' % c)) or [])
+        if str(c) in info.get('rx_rearm', {}):
+            # the first lap as software read it before giving each descriptor again
+            first = [x.split(None, 1)[1] for x in
+                     read_lines(os.path.join(out, 'rearm_rx.txt')) or [] if int(x.split()[0]) == c]
+            g = parse_rx(first) + g
         bound = info.get('rx_bounds', {}).get(str(c))
         if bound:
             ring_n[c] = compare_rx_bounded(c, e, g, bound, fails)
