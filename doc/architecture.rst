@@ -887,8 +887,36 @@ table order, so tags complete in order). A receive write is re-issued from the
 pool (``rp`` advances only at its completion): the prefetch is emptied, pool
 reads in flight are discarded and the stream restarts at that slot's pool
 address. A transmit read keeps its response-buffer reservation; a failed read
-returns what it did not push at retire. Writes are idempotent except against
-software: see the known issues.
+returns what it did not push at retire. A re-issued data write goes to a
+buffer that hardware still owns (its status waits for it); a hand-back write is
+never re-issued (below).
+
+Hand-back writes. A receive status write and a transmit write-back give a
+descriptor to software, which may re-arm it at once, so neither may be
+performed twice. Such a write is offered only with nothing older outstanding:
+no beat offered and every accepted beat answered, with no ERR so far in the
+cycle. It may load in the clock of the last ACK; after a read (WE changes only
+once drained) or an ERR it waits for CYC low. It is then the oldest unanswered
+beat of a cycle that has taken no ERR: an ERR of a younger transaction comes
+after its own answer (answers are in order), so no abort leaves it unanswered,
+and an ERR of its own means it was not performed. Candidates keep their order
+(re-issue, fenced head, work head); when the first is a hand-back write that
+waits for the port to drain, nothing starts in its place, so work never
+overtakes it. Younger transactions follow it at once, and data bursts and
+descriptor reads stay four outstanding. Event writes are not held: software
+never writes an event entry, and a re-issued event write rewrites the same
+word before any later write to that entry.
+
+Cost, with the Budgets' figures (2 cycles per beat, L = 2): each hand-back
+write waits for the answer of the beat before it, up to L cycles with CYC high
+that overlapped before, plus a clock with CYC low after a read. 32-octet
+frames on 1,024 x 2 channels make 920 k hand-back writes/s: busy at most
++2.3 % (half of L hidden: +1.2 %, 39.9 %; the no-overlap column already counts
+it); the requirement's load (21 k frames/s/dir) +0.1 %. Closing flag to status
+write, worst case: 2,048 hand-back writes x L = 51 us, plus 1,024 write-backs
+after a read x 1 clock = 13 us, less the events' wait for their status
+acknowledge (26 us), which now overlaps the next hand-back write's wait:
+about 240 us against 250 us.
 
 Reset of a channel (DMA part). Set ``error`` (which cancels every queued entry
 of the channel, as above), wait until its service has completed (the service
