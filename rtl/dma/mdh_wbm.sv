@@ -139,6 +139,7 @@ module mdh_wbm
   logic [31:0] upd_st_word;
 
   logic fen_dep_fail;  // the fenced head is an event whose fence failed
+  logic drained;  // no beat outstanding after this clock, and no ERR in the cycle
 
   // Fenced head first once its tag has completed; otherwise the work head.
   assign cand_fen = (fen_cnt_q != '0) && !(fen_head.dep_valid && tag_pending(
@@ -162,6 +163,7 @@ module mdh_wbm
     .full_i        (ot_cnt_q == 3'(OtDepth)),
     .tail_i        (ot_tail_q),
     .out_i         (out_beats_q != '0),
+    .drained_i     (drained),
     .failed_i      (ot_q[iss_slot].failed),
     .abort_i       (abort),
     .hold_i        (hold),
@@ -278,6 +280,9 @@ module mdh_wbm
   assign abort = to_arm_q && (dma.bus_timeout != '0) && (to_cnt_q >= dma.bus_timeout - 16'd1) &&
       !rsp && (out_beats_q != '0);
   assign hold = hold_q;  // the issuer loads again one clock later: CYC is low two clocks
+  // Nothing outstanding (CYC low unless a beat is offered), or the last answer is an ACK now
+  // in a cycle without ERR: a beat loaded now is the oldest unanswered one of its cycle.
+  assign drained = (out_beats_q == '0) || ((out_beats_q == 7'd1) && wbm_ack_i && !to_arm_q);
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin

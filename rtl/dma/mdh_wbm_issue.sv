@@ -31,6 +31,7 @@ module mdh_wbm_issue
   input logic full_i,  // four transactions in the table
   input logic [1:0] tail_i,
   input logic out_i,  // beats accepted, not answered
+  input logic drained_i,  // none after this clock (last one ACKed now), no ERR in the cycle
   input logic failed_i,  // slot iss_slot_o got ERR
   input logic abort_i,  // the cycle ends now
   input logic hold_i,  // CYC low after an abort
@@ -82,7 +83,7 @@ module mdh_wbm_issue
 
   ////// Candidate //////
   logic beat_acc, can_load;
-  logic cand_valid, cand_err, cand_we, cand_beats, dir_block, start;
+  logic cand_valid, cand_err, cand_we, cand_beats, cand_hb, dir_block, hb_block, start;
   ctx_t cand_ctx, ctx;
   logic ctx_active, ctx_err, ctx_stop, ctx_rx;
   logic lk_dir;
@@ -130,6 +131,9 @@ module mdh_wbm_issue
 
   assign cand_we = (cand_ctx.kind != WkDesc) && (cand_ctx.kind != WkTxData);
   assign cand_beats = cand_ctx.kind != WkRxSkip;
+  // Status write or write-back: it hands a descriptor to software, so it must never be
+  // performed twice. Event writes may be (software never writes an event entry).
+  assign cand_hb = (cand_ctx.kind == WkWrite) && !cand_ctx.from_ev;
 
   // One error-bit lookup: the issuing transaction's channel, or the candidate's.
   assign lk_dir = iss_active_q ? ctx_q.dir : cand_ctx.dir;
@@ -142,8 +146,11 @@ module mdh_wbm_issue
   // WE changes only once every response of the other direction is in. A
   // re-issue takes its own slot; a new transaction needs a free one.
   assign dir_block = cand_beats && !cand_err && (stb_q || out_i) && (we_q != cand_we);
+  // A hand-back write goes only with every older beat answered in a cycle without ERR: then
+  // no abort can leave it unanswered, so it is never issued again. Nothing starts in its place.
+  assign hb_block = cand_hb && !cand_err && (stb_q || !drained_i);
   assign start = !iss_active_q && !abort_i && !hold_i && cand_valid && (re_valid_i || !full_i)
-      && !dir_block;
+      && !dir_block && !hb_block;
 
   assign ctx_active = !abort_i && (iss_active_q || (start && !cand_err));
   assign ctx = iss_active_q ? ctx_q : cand_ctx;
