@@ -1,12 +1,13 @@
 // Checker bound to mdh_wbm: Wishbone B4 pipelined master rules (STB within
 // CYC, a stalled request held, CYC only while a beat is offered or answered,
 // WE stable while responses are outstanding), the table (four transactions,
-// answers matched to accepted beats, re-issue first), the abort, fences and
-// receive pool addresses. Simulation only.
+// answers matched to accepted beats, re-issue first), the abort, hand-back
+// writes alone on the port, fences and receive pool addresses. Simulation only.
 module mdh_wbm_chk
   import mdh_pkg::*;
 #(
-  parameter int unsigned OtDepth = 4
+  parameter int unsigned OtDepth = 4,
+  parameter int unsigned KindW   = $bits(wk_kind_e)
 ) (
   input logic                            clk_i,
   input logic                            rst_ni,
@@ -33,7 +34,20 @@ module mdh_wbm_chk
   input logic                            rsp_hit,
   input logic                            start,          // a new slot
   input logic                            re_valid,       // a slot waits for re-issue
+  input logic                            re_start,       // ... and starts again
   input logic                            abort,
+  input logic                            hold,           // CYC low after an abort
+  input logic [  OtDepth-1:0]            ab_reset,       // slots the abort issues again
+  // Hand-back writes (status writes, write-backs).
+  input logic [          1:0]            ot_head,
+  input logic [          1:0]            stb_slot,
+  input logic [  OtDepth-1:0]            issue_done,
+  input logic [  OtDepth-1:0][KindW-1:0] kind,
+  input logic [  OtDepth-1:0]            from_ev,
+  input logic                            err_seen,       // ERR taken in this cycle
+  input logic                            iss_idle,       // the issuer can take a candidate
+  input logic                            room,           // the first candidate has a slot
+  input logic                            cand_hb,        // the first candidate is a hand-back
   // Tags: pushes, retires, and the fenced head when it starts.
   input logic [     TagW-1:0]            wk_tag,
   input logic                            fen_push,
@@ -106,6 +120,37 @@ module mdh_wbm_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni) abort |=> (out_beats == '0) && !stb);
   a_abort_outstanding :
   assert property (@(posedge clk_i) disable iff (!rst_ni) abort |-> (out_beats != '0) && rsp_hit);
+
+  ////// Hand-back writes: alone behind answered beats, never issued again //////
+  logic [OtDepth-1:0] slot_hb;  // status write or write-back
+  logic hb_offer, port_busy;
+  for (genvar i = 0; i < OtDepth; i++) begin : g_kind
+    assign slot_hb[i] = (kind[i] == WkWrite) && !from_ev[i];
+  end
+  assign hb_offer  = stb && slot_hb[stb_slot];
+  // A beat still offered, or one accepted and not answered by an ACK in this clock
+  // of a cycle without ERR.
+  assign port_busy = stb || ((out_beats != '0) && !((out_beats == 7'd1) && ack && !err_seen));
+
+  a_handback_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) hb_offer |-> (out_beats == '0) &&
+      !err_seen);
+  a_handback_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) abort |-> (ab_reset & slot_hb) == '0);
+  // Nothing starts in place of a hand-back write that waits, and it goes once the port is free.
+  a_handback_waits :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) iss_idle && cand_hb && port_busy |->
+      !start && !re_start);
+  a_handback_goes :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) iss_idle && cand_hb && room && !stb &&
+      (out_beats == '0) && !abort && !hold |-> start || re_start);
+
+  for (genvar i = 0; i < OtDepth; i++) begin : g_hb
+    // Every older slot of the table has ended and has all its answers.
+    a_handback_oldest :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) hb_offer && in_tab[i] &&
+        ((2'(i) - ot_head) < (stb_slot - ot_head)) |-> issue_done[i] && (ack_cnt[i] == acc[i]));
+  end
 
   ////// Fences: a tag is pending from its push until its slot retires //////
   logic [2**TagW-1:0] pend_q;
