@@ -907,16 +907,10 @@ descriptor reads stay four outstanding. Event writes are not held: software
 never writes an event entry, and a re-issued event write rewrites the same
 word before any later write to that entry.
 
-Cost, with the Budgets' figures (2 cycles per beat, L = 2): each hand-back
-write waits for the answer of the beat before it, up to L cycles with CYC high
-that overlapped before, plus a clock with CYC low after a read. 32-octet
-frames on 1,024 x 2 channels make 920 k hand-back writes/s: busy at most
-+2.3 % (half of L hidden: +1.2 %, 39.9 %; the no-overlap column already counts
-it); the requirement's load (21 k frames/s/dir) +0.1 %. Closing flag to status
-write, worst case: 2,048 hand-back writes x L = 51 us, plus 1,024 write-backs
-after a read x 1 clock = 13 us, less the events' wait for their status
-acknowledge (26 us), which now overlaps the next hand-back write's wait:
-about 240 us against 250 us.
+Cost: each hand-back write waits for the answer of the beat before it, up to
+L cycles with CYC high that overlapped before, and a clock more with CYC low
+after a read (Budgets: Wishbone master occupancy; Closing flag to status
+write).
 
 Reset of a channel (DMA part). Set ``error`` (which cancels every queued entry
 of the channel, as above), wait until its service has completed (the service
@@ -1106,7 +1100,11 @@ The requirement's load (32..1,500 octets) meets the 40 % limit with either map,
 even with no overlap of acknowledge tails (at L = 3 without overlap: 31.3 % and
 41.2 %, so the 1,024-channel map is the edge case and is measured). A load of
 only 32-octet frames is not a target; it may exceed 40 % (36 to 49 %), and the
-test that measures it records the figure. FCS-32 adds two line octets per frame
+test that measures it records the figure. Status writes and write-backs wait
+for the answer of the beat before them (DMA engine, Hand-back writes): 2 per
+frame pair, 920 k/s in the 32-octet rows, at most +2.3 % there, +1.2 % where
+the right-hand column assumed half of L hidden (the no-overlap column already
+counts it); the requirement's load has 42 k/s, +0.1 %. FCS-32 adds two line octets per frame
 (fewer frames/s, the same number of receive words for 32 octets): no worse.
 
 Closing flag to status write
@@ -1122,9 +1120,11 @@ costs at most 2 tail words + status + event = 4 beats; each transmit end a
 write-back and an event = 2 beats; the next descriptors were prefetched during
 the frame, so no fetch is on this path. 1,024 x 6 beats x 2 cycles = 12.3 k
 cycles = 154 us. Steady transmit refill and other receive data take about 10 %
-of the port meanwhile (170 us), and each event waits for its status
-acknowledge at the head of the fenced queue (1,024 x L = 26 us if none of it
-overlaps): **about 200 us** against 250 us. Receive headroom of such a channel
+of the port meanwhile (170 us). Each status write and write-back waits for the
+answer of the beat before it (DMA engine, Hand-back writes): 2,048 x L = 51 us,
+and 13 us more where a write-back follows a read; each event's wait for its
+status acknowledge at the head of the fenced queue overlaps the next one's:
+**about 235 us** against 250 us. Receive headroom of such a channel
 after its request: 2 words = 500 us, so nothing overruns meanwhile. Wider
 channels have larger tails, but the sum of all tails is bounded by the
 thresholds, at most 2,048 words in total, which the figure already covers.

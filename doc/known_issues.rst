@@ -22,13 +22,6 @@ Frame at a loss of alignment           ``line_ok`` is sampled one slot ahead, so
                                        the frame counts as sent (R10); LOA is reported
 Early frame pulse                      an early pulse costs two bad frames, a late one one; the
                                        plan's "one, not two" holds for late pulses only
-Re-issue after a bus abort             behind an interconnect that drops the cycle at ERR, a
-                                       status write, write-back or event write in flight behind
-                                       the failing transfer may have been performed and is
-                                       performed again on re-issue, up to ``BUS_TIMEOUT`` plus
-                                       the re-issued beats later; software that re-arms that
-                                       descriptor inside the window sees it overwritten (design
-                                       review T8). Not fixed; no test
 Transmit commit at retire              an older transmit read's commit at retire also closes a
                                        word that a younger burst pushed in the same clock; if
                                        that younger burst then fails, its first word reaches the
