@@ -112,8 +112,9 @@ def compare_tx(c, exp, got, fails):
         fails.append('channel %d transmit: %s' % (c, e))
     got = [g for g in got if not g.startswith('ERROR')]
     for n, (e, g) in enumerate(zip(exp, got)):
-        if e == g:
-            continue
+        if g in e.split('|'):
+            continue                # one of the outcomes allowed
+        e = e.split('|')[-1]        # a frame that matches none: against the whole frame
         if 'ABORT' in (e, g):
             fails.append('channel %d frame %d: expected %s got %s'
                          % (c, n, 'abort' if e == 'ABORT' else 'frame',
@@ -134,24 +135,28 @@ def compare_tx(c, exp, got, fails):
 
 
 def compare_tx_cut(c, frames, cuts, not_before, fails):
-    """Frames cut by a line loss: the frame starts where the model placed it
-    (so the loss fell in the part the case names) and is aborted after the
-    octets that reached the line. Frames that must not start before a
-    channel bit: the line, or the stopped channel, was not back before it."""
+    """Frames cut by a line loss or an abort command (by): the frame starts
+    where the model placed it (so the cut fell in the part the case names)
+    and is aborted after the octets that reached the line, or is whole where
+    the entry allows it. Frames that must not start before a channel bit:
+    the line, or the stopped channel, was not back before it."""
     for cut in cuts or []:
         n = cut['n']
+        by = cut.get('by', 'the line loss')
         g = frames[n] if n < len(frames) else None
         if g is None:
-            fails.append('channel %d frame %d: expected a frame cut in its %s by the line loss, '
-                         'got nothing' % (c, n, cut['at']))
+            fails.append('channel %d frame %d: expected a frame cut in its %s by %s, '
+                         'got nothing' % (c, n, cut['at'], by))
         elif g.first != cut['first']:
             fails.append('channel %d frame %d starts at channel bit %d, the model placed it at '
-                         '%d: the line loss did not fall in its %s'
-                         % (c, n, g.first, cut['first'], cut['at']))
+                         '%d: %s did not fall in its %s'
+                         % (c, n, g.first, cut['first'], by, cut['at']))
+        elif g.kind == 'close' and g.octets.hex() == cut.get('whole'):
+            pass                    # the documents allow the whole frame here
         elif g.kind == 'close' or g.octets.hex() != cut['octets']:
-            fails.append('channel %d frame %d: expected an abort after %d octets (line lost in '
-                         'its %s), got %s of %d octets %s'
-                         % (c, n, len(cut['octets']) // 2, cut['at'], g.kind, len(g.octets),
+            fails.append('channel %d frame %d: expected an abort after %d octets (%s in its '
+                         '%s), got %s of %d octets %s'
+                         % (c, n, len(cut['octets']) // 2, by, cut['at'], g.kind, len(g.octets),
                             g.octets[-8:].hex()))
     for n, bit in not_before or []:
         if n < len(frames) and frames[n].first < bit:
@@ -593,6 +598,11 @@ def check(case, rundir, write_decoded=True, parts=('rx', 'tx', 'events', 'figure
     for c in info['rx_chans'] if 'rx' in parts else []:
         e = parse_rx(read_lines(os.path.join(exp, 'rx_ch%d.txt' % c)))
         g = parse_rx(read_lines(os.path.join(out, 'rx_ch%d.txt' % c)) or [])
+        if str(c) in info.get('rx_rearm', {}):
+            # the first lap as software read it before giving each descriptor again
+            first = [x.split(None, 1)[1] for x in
+                     read_lines(os.path.join(out, 'rearm_rx.txt')) or [] if int(x.split()[0]) == c]
+            g = parse_rx(first) + g
         bound = info.get('rx_bounds', {}).get(str(c))
         if bound:
             ring_n[c] = compare_rx_bounded(c, e, g, bound, fails)
