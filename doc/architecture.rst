@@ -957,8 +957,30 @@ table order, so tags complete in order). A receive write is re-issued from the
 pool (``rp`` advances only at its completion): the prefetch is emptied, pool
 reads in flight are discarded and the stream restarts at that slot's pool
 address. A transmit read keeps its response-buffer reservation; a failed read
-returns what it did not push at retire. Writes are idempotent except against
-software: see the known issues.
+returns what it did not push at retire. A re-issued data write goes to a
+buffer that hardware still owns (its status waits for it); a hand-back write is
+never re-issued (below).
+
+Hand-back writes. A receive status write and a transmit write-back give a
+descriptor to software, which may re-arm it at once, so neither may be
+performed twice. Such a write is offered only with nothing older outstanding:
+no beat offered and every accepted beat answered, with no ERR so far in the
+cycle. It may load in the clock of the last ACK; after a read (WE changes only
+once drained) or an ERR it waits for CYC low. It is then the oldest unanswered
+beat of a cycle that has taken no ERR: an ERR of a younger transaction comes
+after its own answer (answers are in order), so no abort leaves it unanswered,
+and an ERR of its own means it was not performed. Candidates keep their order
+(re-issue, fenced head, work head); when the first is a hand-back write that
+waits for the port to drain, nothing starts in its place, so work never
+overtakes it. Younger transactions follow it at once, and data bursts and
+descriptor reads stay four outstanding. Event writes are not held: software
+never writes an event entry, and a re-issued event write rewrites the same
+word before any later write to that entry.
+
+Cost: each hand-back write waits for the answer of the beat before it, up to
+L cycles with CYC high that overlapped before, and a clock more with CYC low
+after a read (Budgets: Wishbone master occupancy; Closing flag to status
+write).
 
 Reset of a channel (DMA part). Set ``error`` (which cancels every queued entry
 of the channel, as above), wait until its service has completed (the service
@@ -1159,7 +1181,11 @@ The requirement's load (32..1,500 octets) meets the 40 % limit with either map,
 even with no overlap of acknowledge tails (at L = 3 without overlap: 31.3 % and
 41.2 %, so the 1,024-channel map is the edge case and is measured). A load of
 only 32-octet frames is not a target; it may exceed 40 % (36 to 49 %), and the
-test that measures it records the figure. FCS-32 adds two line octets per frame
+test that measures it records the figure. Status writes and write-backs wait
+for the answer of the beat before them (DMA engine, Hand-back writes): 2 per
+frame pair, 920 k/s in the 32-octet rows, at most +2.3 % there, +1.2 % where
+the right-hand column assumed half of L hidden (the no-overlap column already
+counts it); the requirement's load has 42 k/s, +0.1 %. FCS-32 adds two line octets per frame
 (fewer frames/s, the same number of receive words for 32 octets): no worse.
 
 Closing flag to status write
@@ -1175,9 +1201,11 @@ costs at most 2 tail words + status + event = 4 beats; each transmit end a
 write-back and an event = 2 beats; the next descriptors were prefetched during
 the frame, so no fetch is on this path. 1,024 x 6 beats x 2 cycles = 12.3 k
 cycles = 154 us. Steady transmit refill and other receive data take about 10 %
-of the port meanwhile (170 us), and each event waits for its status
-acknowledge at the head of the fenced queue (1,024 x L = 26 us if none of it
-overlaps): **about 200 us** against 250 us. Receive headroom of such a channel
+of the port meanwhile (170 us). Each status write and write-back waits for the
+answer of the beat before it (DMA engine, Hand-back writes): 2,048 x L = 51 us,
+and 13 us more where a write-back follows a read; each event's wait for its
+status acknowledge at the head of the fenced queue overlaps the next one's:
+**about 235 us** against 250 us. Receive headroom of such a channel
 after its request: 2 words = 500 us, so nothing overruns meanwhile. Wider
 channels have larger tails, but the sum of all tails is bounded by the
 thresholds, at most 2,048 words in total, which the figure already covers.
