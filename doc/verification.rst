@@ -109,7 +109,12 @@ Conventions of the model where the plan leaves a choice:
   in ``EQ_LOST`` and come back as one OVERFLOW event with their number.
 - Rings hold one descriptor per expected frame; entries not given are zero
   words, and a dumped entry with status 0 is such an entry and is ignored.
-  After a reset the program writes the ring again before the start.
+  After a reset the program writes the ring again before the start. A host
+  ring (``host.ring``) has a fixed size instead: the setup gives every receive
+  entry and the first ``tx_given`` transmit frames, and the host service gives
+  the rest one for each descriptor returned; FRAME_DONE ``INFO`` then carries
+  the frame's number mod the ring size. Commands, refills, errors, underruns,
+  line-downs, resets and map changes are not modelled with it.
 - Receive pointers carry a lap bit, so every pool word is usable: a frame
   stores a data word only if one word then stays free for its status (a
   region of W words holds W-1 data words of a frame and its status word).
@@ -290,7 +295,11 @@ Key                   Meaning
 ``seed``              every random choice
 ``frames``            ``lead`` (idle, setup), ``traffic``, ``tail``, in frames
 ``host``              ``stall``, ``ack_min`` (0: the answer in the accepting clock),
-                      ``ack_max``, ``err_mode`` (``answer-all`` or ``drop``)
+                      ``ack_max``, ``err_mode`` (``answer-all`` or ``drop``);
+                      ``ring`` (entries of every ring, a power of two),
+                      ``tx_given`` (transmit frames given at a time),
+                      ``service_cycles`` (host service period)
+``load_window``       mark the loaded window and measure over it (figures)
 ``drain_us``          drain after ``E`` (default 2,000)
 ``reset_us``          power-on ``rst_ni`` low time (default 2)
 ``framer``            ``ppm``, ``phase_ns`` (value, per highway or ``random``),
@@ -602,6 +611,8 @@ Plusarg                     Meaning
 ``+hold=<lo>:<hi>:<n>``     the first read of a word in [lo, hi) (byte addresses, hex) is
                             answered n core cycles late (repeatable)
 ``+reset_us=<n>``           power-on reset length (default 2)
+``+service_cycles=<n>``     the host service runs every n core cycles (default 0: none),
+                            below
 ==========================  ================================================================
 
 Program lines:
@@ -619,6 +630,20 @@ Program lines:
   The memory drops the answers it owes.
 - A ``W`` to ``EQ_BASE`` or ``EQ_SIZE`` moves the harness's view of the event
   queue, as it moves the block's.
+- ``L 1`` opens the loaded window, ``L 0`` closes it (once each, in that
+  order): the window figures below count between them.
+
+Host service (``+service_cycles``): every n core cycles the harness gives, for
+each descriptor returned since the last service (a receive status or transmit
+write-back acknowledged), the channel's next descriptor of
+``stim/feed.txt`` (``<r|t> <chan> <k> <word 0> <word 1>``, per channel in
+order): word 0, then word 1 with ``OWN``, into ring entry k mod the ring size.
+Entries 0 .. k-1 of the first line of a channel hold that channel's
+descriptors 0 .. k-1 at the start. Once an event has been written it also
+reads ``EQ_PROD`` and writes it to ``EQ_CONS``. It stops at the ``E`` line.
+``out/rx_ch<c>.txt`` of a refilled ring lists its returned descriptors by
+number (the status word as written, the data from the buffer), up to the first
+not returned.
 
 Outputs beyond the documented ones, both in ``out/``:
 
@@ -648,23 +673,33 @@ Details of the documented files:
 
 Figures (``out/figures.txt``):
 
-=====================  ==================================================================
-Key                    Definition
-=====================  ==================================================================
-``cycles``             core cycles from the first with ``wbm_cyc_o`` high to the ``E``
-                       line (the drain is not counted)
-``busy_cycles``        of those, cycles with ``wbm_cyc_o`` high; ``busy_pct`` =
-                       100 * ``busy_cycles`` / ``cycles``
-``stall_ratio``        stalled / offered master cycles over the whole run
-``overrun``            receive status writes with ``OVERRUN`` seen on the bus, every
-                       pass of the rings
-``underrun``           UNDERRUN events acknowledged
-``lost``               LOST events acknowledged
-``map_changes``        MAP_SWAPPED events acknowledged (also ``map_changes_hwy<h>``)
-``tx_ufl``             TXF_UFL events acknowledged
-``lat_max_us``         not written by the harness; the checker computes it (below)
-``lat_frames``         the same
-=====================  ==================================================================
+======================  =================================================================
+Key                     Definition
+======================  =================================================================
+``cycles``              core cycles from the first with ``wbm_cyc_o`` high to the ``E``
+                        line (the drain is not counted)
+``busy_cycles``         of those, cycles with ``wbm_cyc_o`` high; ``busy_pct`` =
+                        100 * ``busy_cycles`` / ``cycles``
+``window_open_ns``,     loaded window: the times of the ``L 1`` and ``L 0`` lines (a case
+``window_close_ns``     with ``load_window``)
+``window_cycles``,      core cycles inside the window, and of those cycles with
+``window_busy_cycles``  ``wbm_cyc_o`` high; ``busy_pct_window`` = 100 *
+                        ``window_busy_cycles`` / ``window_cycles``
+``stall_ratio``         stalled / offered master cycles over the whole run
+``overrun``             receive status writes with ``OVERRUN`` seen on the bus, every
+                        pass of the rings
+``underrun``            UNDERRUN events acknowledged
+``lost``                LOST events acknowledged
+``map_changes``         MAP_SWAPPED events acknowledged (also ``map_changes_hwy<h>``)
+``tx_ufl``              TXF_UFL events acknowledged
+``service_ticks``,      host service runs, and descriptors it gave (``+service_cycles``)
+``descs_fed``
+``lat_max_us``,         not written by the harness; the checker computes them into
+``lat_frames``          ``out/latency.txt`` (below), with ``_window`` over the frames
+                        whose closing flag falls in the loaded window, and
+                        ``lat_late_frames`` (and ``_window``): frames above a
+                        ``lat_max_us`` target of the form ``<= X``
+======================  =================================================================
 
 Extra keys: ``offered_beats``, ``stalled_beats``, ``status_writes``,
 ``events_written``, ``cycles_total`` (since reset), ``bus_errors`` (ERR
@@ -682,6 +717,12 @@ checker computes t_flag = t_fp[f] + p * bit period, both taken from
 ``fp_hwy<h>.txt``. It pairs the n-th receive frame of channel c with the n-th
 ``r c`` line of ``status_wr.txt``: latency = ack time - t_flag. ``lat_max_us``
 is the largest latency and ``lat_frames`` the number of pairs.
+
+Loaded window (case key ``load_window``): the model takes, over every channel
+and direction with frames, the latest start of a first frame and the earliest
+end of a last frame, so that every channel carries traffic both ways
+throughout; the program marks it on highway 0's first frame pulse after the
+start (``L 1``) and its last before the end (``L 0``).
 
 Self-test of the models (``make test``; no RTL needed)::
 

@@ -188,21 +188,25 @@ module mdh_wb_mem_bfm #(
   // one, or one never written: "<index> <status hex> <data hex>", data = LENGTH octets.
   task automatic dump_rx_ring(input int fd, input logic [AddrW-1:0] base, input int unsigned log2);
     for (int unsigned i = 0; i < (1 << log2); i++) begin
-      logic [31:0] buf_adr;
       logic [31:0] status;
-      int unsigned len;
-      buf_adr = peek(base + AddrW'(8 * i)) & 32'hFFFF_FFFC;
-      status  = peek(base + AddrW'(8 * i + 4));
+      status = peek(base + AddrW'(8 * i + 4));
       if (status[31] || !written(base + AddrW'(8 * i + 4))) begin
         break;
       end
-      len = 32'(status[13:0]);
-      $fwrite(fd, "%0d %08x%s", i, status, (len == 0) ? "" : " ");
-      for (int unsigned n = 0; n < len; n++) begin
-        $fwrite(fd, "%02x", peek_byte(AddrW'(buf_adr + n)));
-      end
-      $fwrite(fd, "\n");
+      dump_rx_entry(fd, i, status, peek(base + AddrW'(8 * i)));
     end
+  endtask
+
+  // One returned receive descriptor: "<index> <status hex> <data hex>".
+  task automatic dump_rx_entry(input int fd, input int unsigned index, input logic [31:0] status,
+                               input logic [AddrW-1:0] buf_adr);
+    int unsigned len;
+    len = 32'(status[13:0]);
+    $fwrite(fd, "%0d %08x%s", index, status, (len == 0) ? "" : " ");
+    for (int unsigned n = 0; n < len; n++) begin
+      $fwrite(fd, "%02x", peek_byte(AddrW'({buf_adr[AddrW-1:2], 2'b00} + n)));
+    end
+    $fwrite(fd, "\n");
   endtask
 
   // Event queue entries first .. first+count-1: "<type> <dir> <chan> <info hex>"; an entry

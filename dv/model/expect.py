@@ -5,7 +5,7 @@ import bisect
 import copy
 
 import hdlc
-from cases import CaseError, tx_bits
+from cases import CaseError, pulse_us, tx_bits
 from tdm import demap, map_lines
 
 EV_FRAME_DONE, EV_RING_EMPTY, EV_UNDERRUN, EV_LOST, EV_BUS_ERR, EV_CMD_DONE, \
@@ -26,6 +26,34 @@ def frame_time(cap, index):
     if f + 1 < len(cap) and cap[f + 1] > cap[f]:
         return f + (index - cap[f]) / (cap[f + 1] - cap[f])
     return float(f)
+
+
+def ring_index(sc, n):
+    """Ring index of a channel's n-th descriptor: a host ring of sc.ring entries wraps;
+    otherwise the ring holds one descriptor per frame."""
+    return n % sc.ring if sc.ring else n
+
+
+def chan_time_us(sc, cap, h, index):
+    """Time of a channel bit index on highway h, at the frame's mean bit rate."""
+    t = frame_time(cap, index)
+    f = int(t)
+    return pulse_us(sc, h, f) + (t - f) * (pulse_us(sc, h, f + 1) - pulse_us(sc, h, f))
+
+
+def load_window(sc, intents, timelines):
+    """Loaded window (us): from the latest first frame start to the earliest last frame
+    end over every channel and direction with frames, so that every channel carries
+    traffic in both directions throughout; None if it is empty."""
+    rx = [(sc.rx_cap[c], sc.rx_hwy[c], its[0]['start'], its[-1]['end'])
+          for c, its in intents.items() if its]
+    tx = [(tl.cap, sc.tx_hwy[c], tl.out[0]['s'], tl.out[-1]['e'])
+          for c, tl in timelines.items() if tl.out]
+    if not rx or not tx:
+        return None
+    first = max(chan_time_us(sc, cap, h, s) for cap, h, s, _ in rx + tx)
+    last = min(chan_time_us(sc, cap, h, e) for cap, h, _, e in rx + tx)
+    return (first, last) if first < last else None
 
 
 def margin_bits(cap, f, frames=2):
@@ -901,7 +929,7 @@ def rx_expect(sc, decoded, alt=None, cuts=None, unsure=None):
                 ents.append({'index': idx, 'status': word, 'data': en['octets'][:length],
                              'loose': loose, 'end': en['end']})
                 if rx['frame_ev']:
-                    info = idx | ((word >> 30) & 1) << 15
+                    info = ring_index(sc, idx) | ((word >> 30) & 1) << 15
                     events.append((EV_FRAME_DONE, 0, c,
                                    (info, None) if en['end'] in unsure_c else info, en['t']))
             rings[c].append(ents)
@@ -1402,8 +1430,8 @@ def tx_expect(sc):
             events.append((EV_BUS_ERR, 1, c, BUS_ERR_INFO[errs[0]['kind']], t))
         for it in tl.out:
             if it['wb'] and tl.tx['frame_ev']:
-                events.append((EV_FRAME_DONE, 1, c,
-                               (it['index'], None) if it.get('wb_maybe') else it['index'],
+                idx = ring_index(sc, it['index'])
+                events.append((EV_FRAME_DONE, 1, c, (idx, None) if it.get('wb_maybe') else idx,
                                frame_time(tl.cap, it['e'])))
         for pos in tl.dry:
             events.append((EV_RING_EMPTY, 1, c, 0, frame_time(tl.cap, pos)))

@@ -97,10 +97,12 @@ def rx_ring_lines(prog, p, size, epoch, first=0, count=None):
 
 
 def tx_ring_lines(prog, p, epoch):
-    """Transmit ring with every frame owned, then the frames themselves."""
+    """Transmit ring with every frame owned (with a host ring, the first tx_given), then
+    the frames themselves."""
     bufs = p['bufs'][epoch]
+    given = min(len(bufs), p['given'] or len(bufs))
     for i in range(1 << p['log2']):
-        if i < len(bufs):
+        if i < given:
             addr, payload = bufs[i]
             prog.m(p['ring'] + 8 * i, addr)
             prog.m(p['ring'] + 8 * i + 4, len(payload) | OWN)
@@ -127,7 +129,7 @@ def plan_memory(sc, mem, rx_rings, tx_timelines):
         counts[0] = max(counts[0], sc.rx_ring_need.get(c, 0))
         # spare: owned descriptors beyond the expected frames, so the ring never runs dry
         counts = [n + rx['spare'] for n in counts]
-        log2 = ring_log2(max(counts))
+        log2 = ring_log2(sc.ring or max(counts))
         if log2 > 12:
             raise CaseError('receive ring of channel %d too long' % c)
         ring = mem.alloc(8 << log2, 8)
@@ -140,14 +142,40 @@ def plan_memory(sc, mem, rx_rings, tx_timelines):
         lists = [list(tl.tx['frames'])] + [cmd.get('frames_bytes', []) for cmd in sc.cmds
                                            if cmd['chan'] == c and cmd.get('dir') == 'tx'
                                            and cmd['op'] == 'reset']
-        log2 = ring_log2(max(len(r) for r in lists))
+        log2 = ring_log2(sc.ring or max(len(r) for r in lists))
         if log2 > 12:
             raise CaseError('transmit ring of channel %d too long' % c)
         ring = mem.alloc(8 << log2, 8)
         rings[(c, 'tx')] = (ring, log2)
-        tx_plan[c] = {'ring': ring, 'log2': log2,
+        tx_plan[c] = {'ring': ring, 'log2': log2, 'given': sc.tx_given if sc.ring else None,
                       'bufs': [[(mem.alloc(len(p), 4), p) for p in frames] for frames in lists]}
     return rings, rx_plan, tx_plan
+
+
+def host_feed(sc, rx_plan, tx_plan):
+    """Descriptors the host service gives as earlier ones return (a host ring that
+    holds fewer than the channel's frames): (dir, chan, n, word 0, word 1) in order, the
+    n-th descriptor of the channel going to ring entry n mod ring."""
+    feed = []
+    if sc.service_cycles and (sc.hw_reset or sc.prog):
+        raise CaseError('the host service with rst_ni pulses or program lines: not modelled')
+    if not sc.ring:
+        return feed
+    if sc.cmds or sc.refills or sc.bus_errors or sc.event_errors or sc.underruns or \
+            sc.line_downs or sc.hw_reset or sc.changes:
+        raise CaseError('a host ring with commands, refills, errors, underruns, line-downs, '
+                        'resets or map changes: not modelled')
+    for c, p in sorted(rx_plan.items()):
+        if p['limit'] is not None:
+            raise CaseError('a host ring with desc_limit: not modelled')
+        size = sc.chans[c]['rx']['buf_size']
+        feed += [('r', c, n, a, size | OWN) for n, a in enumerate(p['bufs'][0]) if n >= sc.ring]
+    for c, p in sorted(tx_plan.items()):
+        feed += [('t', c, n, a, len(data) | OWN) for n, (a, data) in enumerate(p['bufs'][0])
+                 if n >= p['given']]
+    if feed and not sc.service_cycles:
+        raise CaseError('a host ring shorter than the frames needs service_cycles')
+    return feed
 
 
 INIT_WAIT_US = 200      # reset sweep of the context RAMs
@@ -516,6 +544,7 @@ def build(sc, rx_rings, tx_timelines, events):
         raise CaseError('event queue cannot hold %d events' % nev)
     eq_base = mem.alloc(4 << eq_size, 64)
     rings, rx_plan, tx_plan = plan_memory(sc, mem, rx_rings, tx_timelines)
+    feed = host_feed(sc, rx_plan, tx_plan)
     setup(sc, prog, eq_base, eq_size, rx_plan, tx_plan, tx_timelines, events)
     groups = Groups()
     map_changes(sc, groups, events)
@@ -526,6 +555,15 @@ def build(sc, rx_rings, tx_timelines, events):
         g['lines'].extend(('EVQ', line) for line in item['lines'])
     for ev in sc.events_extra:
         events.append(tuple(ev[:4]) + (ev[4] if len(ev) > 4 else 0.0,))
+    if sc.window_us:
+        # the loaded window, on highway 0's frame pulses inside it
+        first, last = sc.window_us
+        f0 = next(f for f in range(sc.nframes) if pulse_us(sc, 0, f) >= first)
+        f1 = max(f for f in range(sc.nframes) if pulse_us(sc, 0, f) <= last)
+        if f0 >= f1:
+            raise CaseError('loaded window shorter than a frame')
+        groups.at(0, f0)['lines'].append('L 1')
+        groups.at(0, f1)['lines'].append('L 0')
     events.extend(clk_loss_loa(events))
     if sc.hw_reset:
         restart(sc, groups, eq_base, eq_size, rx_plan, tx_plan, tx_timelines, events)
@@ -573,7 +611,7 @@ def build(sc, rx_rings, tx_timelines, events):
     head = ['# host program for case %s (%s)' % (sc.name, sc.config)]
     plus = plusargs(sc, rx_plan, tx_plan, rings, eq_base, eq_size)
     layout = {'eq_base': eq_base, 'eq_size': eq_size, 'rings': rings,
-              'rx_plan': rx_plan, 'tx_plan': tx_plan}
+              'rx_plan': rx_plan, 'tx_plan': tx_plan, 'feed': feed}
     return head + prog.lines, plus, layout
 
 
@@ -644,6 +682,8 @@ def plusargs(sc, rx_plan, tx_plan, rings, eq_base, eq_size):
     if sc.reset_us is not None:
         plus.append('+reset_us=%g' % sc.reset_us)
     plus.append('+drain_us=%d' % sc.drain_us)
+    if sc.service_cycles:
+        plus.append('+service_cycles=%d' % sc.service_cycles)
     plus.append('+seed=%d' % sc.seed)
     plus.append('+eq_base=%08x' % eq_base)
     plus.append('+eq_size=%d' % eq_size)

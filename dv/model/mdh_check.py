@@ -517,11 +517,12 @@ def read_figures(out):
     return figs
 
 
-def latency(info, out):
+def latency_pairs(info, out):
     """Closing flag (model: frame and line bit) to the acknowledge of its
     status write (harness: out/status_wr.txt), with frame pulse times from
     out/fp_hwy<h>.txt. Pairs the n-th expected frame of a channel with its
-    n-th receive status write (after a hardware reset: since its release)."""
+    n-th receive status write (after a hardware reset: since its release).
+    Returns [(flag time ns, latency ns)], or None without pulses or writes."""
     S = info['S']
     fp = read_pulses(info, out)
     since = read_figures(out).get('rst_release_ns', 0.0) if 'hw_reset' in info else 0.0
@@ -532,7 +533,7 @@ def latency(info, out):
             wr.setdefault(int(p[2]), []).append(float(p[0]))
     if not fp or not wr:
         return None
-    worst, n = 0.0, 0
+    pairs = []
     for c, closes in info['rx_close'].items():
         h = info['rx_hwy'][c]
         times = sorted(wr.get(int(c), []))
@@ -541,9 +542,39 @@ def latency(info, out):
             if f not in pulses or f + 1 not in pulses:
                 continue
             bit = (pulses[f + 1] - pulses[f]) / (8 * S)
-            worst = max(worst, t_ack - (pulses[f] + p * bit))
-            n += 1
-    return worst / 1000.0, n
+            t_flag = pulses[f] + p * bit
+            pairs.append((t_flag, t_ack - t_flag))
+    return pairs
+
+
+def latency(info, out):
+    """Worst latency (us) and frames counted, over the whole run."""
+    pairs = latency_pairs(info, out)
+    if pairs is None:
+        return None
+    return max([0.0] + [lat for _, lat in pairs]) / 1000.0, len(pairs)
+
+
+def latency_figures(info, out, figs):
+    """lat_max_us and lat_frames; with a loaded window (window_open_ns, window_close_ns)
+    the same over the frames whose closing flag falls inside it; with a latency target
+    <= X, the frames above X (lat_late_frames, and _window)."""
+    pairs = latency_pairs(info, out)
+    if pairs is None:
+        return {}
+    rule = info['targets'].get('lat_max_us', '')
+    limit = float(rule[2:]) * 1000.0 if rule.startswith('<=') else None
+    sets = [('', pairs)]
+    if 'window_open_ns' in figs and 'window_close_ns' in figs:
+        sets.append(('_window', [x for x in pairs if figs['window_open_ns'] <= x[0] <=
+                                 figs['window_close_ns']]))
+    res = {}
+    for suffix, got in sets:
+        res['lat_max_us' + suffix] = max([0.0] + [lat for _, lat in got]) / 1000.0
+        res['lat_frames' + suffix] = len(got)
+        if limit is not None:
+            res['lat_late_frames' + suffix] = sum(1 for _, lat in got if lat > limit)
+    return res
 
 
 def check_figures(info, out, fails, fence=None):
@@ -554,11 +585,13 @@ def check_figures(info, out, fails, fence=None):
         if figs.get(key, 0):
             fails.append('harness reported %d errors (%s)' % (figs[key], key))
     if 'lat_max_us' not in figs and info.get('rx_close'):
-        lat = latency(info, out)
-        if lat is not None:
-            figs['lat_max_us'], figs['lat_frames'] = lat
+        lat = latency_figures(info, out, figs)
+        if lat:
+            figs.update(lat)
             with open(os.path.join(out, 'latency.txt'), 'w') as fh:
-                fh.write('lat_max_us %.3f\nlat_frames %d\n' % lat)
+                for key in sorted(lat):
+                    fh.write('%s %s\n' % (key, ('%.3f' if key.startswith('lat_max') else '%d')
+                                          % lat[key]))
     if info.get('ev_fence'):
         check_fence_figures(info, figs, fence, fails)
     if not targets:

@@ -54,6 +54,10 @@ def model(name, config, raw=None):
         alt, _ = expect.decode_rx(sc, line, rx_cmds, shift=0.25, subst_alt=True)
     rings, rx_events = expect.rx_expect(sc, decoded, alt, cuts, unsure)
     events = rx_events + tx_events
+    if sc.load_window:
+        sc.window_us = expect.load_window(sc, intents, timelines)
+        if sc.window_us is None:
+            raise cases.CaseError('load_window: no time with every channel loaded both ways')
     prog, plus, layout = hostprog.build(sc, rings, timelines, events)
     g = Generated()
     g.sc, g.timelines, g.stim, g.rx_line, g.intents = sc, timelines, stim, line, intents
@@ -82,6 +86,11 @@ def write(g, outdir):
         fh.write('\n'.join(g.prog) + '\n')
     with open(os.path.join(stim, 'plusargs.txt'), 'w') as fh:
         fh.write('\n'.join(g.plus) + '\n')
+    if sc.service_cycles:
+        with open(os.path.join(stim, 'feed.txt'), 'w') as fh:
+            fh.write('# descriptors the host service gives: dir, channel, n, word 0, word 1\n')
+            for d, c, n, w0, w1 in g.layout['feed']:
+                fh.write('%s %d %d %08x %08x\n' % (d, c, n, w0, w1))
     rx_chans = []
     for c, epochs in sorted(g.rings.items()):
         rx_chans.append(c)

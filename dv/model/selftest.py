@@ -960,6 +960,9 @@ def emulate(g, rundir, extra_frames=16):
         if sc.hw_reset:
             fh.write('rst_assert_ns %.1f\nrst_release_ns %.1f\n'
                      % (1000 * sc.rst_assert_us, 1000 * sc.rst_release_us))
+        if sc.window_us:
+            fh.write('window_open_ns %.1f\nwindow_close_ns %.1f\n'
+                     % tuple(1000 * t for t in sc.window_us))
     # frame pulses and status writes: every status 10 us after its closing flag
     bit = 125000.0 / (8 * sc.S)
     for h in range(sc.H):
@@ -1027,13 +1030,13 @@ def check_program(g):
             continue
         p = line.split()
         op = p[0]
-        assert op in ('W', 'WE', 'R', 'M', 'F', 'T', 'Q', 'E', 'C', 'V', 'P', 'X'), line
+        assert op in ('W', 'WE', 'R', 'M', 'F', 'T', 'Q', 'E', 'C', 'V', 'P', 'X', 'L'), line
         if op == 'M':
             a, v = int(p[1], 16), int(p[2], 16)
             assert a % 4 == 0 and a < hostprog.MEM_LIMIT, line
             mem[a] = v
-        elif op in ('WE', 'P', 'X'):
-            continue                                  # refused writes, polls, rst_ni
+        elif op in ('WE', 'P', 'X', 'L'):
+            continue                                  # refused writes, polls, rst_ni, window
         elif op in ('W', 'R'):
             a, v = int(p[1], 16), int(p[2], 16)
             assert a < 1 << 20 and a % 4 == 0, line
@@ -1092,15 +1095,24 @@ def check_program(g):
         for h, vers in versions[d].items():
             for f, tab in vers:
                 assert tl.table(h, f) == tab, '%s map of highway %d at frame %d' % (d, h, f)
-    # transmit frames in host memory equal the expected frame list
+    # transmit frames in host memory (the ring, then the descriptors the host service
+    # gives, numbered on from the ring's) equal the expected frame list
     mem0 = tx_seen or mem
+    feed = {}
+    for d, c, n, w0, w1 in g.layout['feed']:
+        feed.setdefault((d, c), []).append((n, w0, w1))
     for c, tl in g.timelines.items():
         ring, log2 = g.layout['rings'][(c, 'tx')]
-        frames = []
+        descs = []
         for i in range(1 << log2):
             a, w1 = mem0.get(ring + 8 * i, 0), mem0.get(ring + 8 * i + 4, 0)
             if not w1 >> 31:
                 break
+            descs.append((a, w1))
+        more = feed.get(('t', c), [])
+        assert [n for n, _, _ in more] == list(range(len(descs), len(descs) + len(more)))
+        frames = []
+        for a, w1 in descs + [(w0, w1) for _, w0, w1 in more]:
             n = w1 & 0x3FFF
             data = b''.join(mem0.get(a + 4 * k, 0).to_bytes(4, 'little')
                             for k in range((n + 3) // 4))[:n]
@@ -1114,7 +1126,9 @@ def check_program(g):
         ring, log2 = g.layout['rings'][(c, 'rx')]
         assert cfg[0x40000 + 32 * c + 8] == ring and cfg[0x40000 + 32 * c + 12] == log2
         owned = [i for i in range(1 << log2) if mem.get(ring + 8 * i + 4, 0) >> 31]
-        assert len(owned) >= len(epochs[-1]), 'rx ring of channel %d' % c
+        more = feed.get(('r', c), [])
+        assert [n for n, _, _ in more] == list(range(len(owned), len(owned) + len(more)))
+        assert len(owned) + len(more) >= len(epochs[-1]), 'rx ring of channel %d' % c
     # pools: disjoint regions inside the pool, sizing rule unless the case says
     for d, off in (('rx', 4), ('tx', 0x14)):
         regions = sorted((v & 0x3FF, (v >> 10) & 0x7FF) for a, v in cfg.items()
@@ -1205,6 +1219,10 @@ def case_test(args):
             n = sum(len(es) for ep in g.rings.values()
                     for es in (ep[-1:] if g.sc.hw_reset else ep))
             assert lat and abs(lat[0] - 10.0) < 0.01 and lat[1] == n, 'latency %s' % (lat,)
+            if g.sc.window_us:
+                figs = mdh_check.latency_figures(info, os.path.join(tmp, 'out'),
+                                                 mdh_check.read_figures(os.path.join(tmp, 'out')))
+                assert 0 < figs['lat_frames_window'] < n and not figs.get('lat_late_frames'), figs
         planted_errors(g, tmp, lines, streams)
         return None, time.time() - t0
     except Exception as e:

@@ -17,6 +17,7 @@ module tb_mdh_top;
   localparam logic [19:0] EqBaseAddr = 20'h00030;
   localparam logic [19:0] EqSizeAddr = 20'h00034;
   localparam logic [19:0] EqProdAddr = 20'h00038;
+  localparam logic [19:0] EqConsAddr = 20'h0003C;
   localparam logic [19:0] EqLostAddr = 20'h00040;
   localparam logic [19:0] IrqStatusAddr = 20'h00044;
   localparam logic [19:0] BusTimeoutAddr = 20'h00054;
@@ -93,6 +94,7 @@ module tb_mdh_top;
   real rst_release_ns = 0.0;
   int unsigned framers_ready = 0;
   int unsigned stim_frames_max = 0;
+  int unsigned service_cycles = 0;  // host service period (+service_cycles; 0: none)
 
   ////// Monitor state //////
 
@@ -128,6 +130,35 @@ module tb_mdh_top;
   longint unsigned win_busy = 0;
   bit win_closed = 1'b0;
   bit timeout_set = 1'b0;
+  bit prog_ended = 1'b0;
+  // Loaded window (program lines L 1 and L 0): master cycles and busy cycles inside it.
+  bit lw_open = 1'b0;
+  bit lw_done = 1'b0;
+  realtime lw_open_ns = 0.0;
+  realtime lw_close_ns = 0.0;
+  longint unsigned lw_cycles0 = 0;
+  longint unsigned lw_busy0 = 0;
+  longint unsigned lw_cycles = 0;
+  longint unsigned lw_busy = 0;
+
+  ////// Host rings the service refills (stim/feed.txt) //////
+
+  typedef struct {
+    logic [31:0] word0;
+    logic [31:0] word1;
+  } desc_t;
+
+  desc_t feed_q[2][NumChannels][$];  // descriptors still to give, in order
+  bit fed[2][NumChannels];
+  int unsigned fed_next[2][NumChannels];  // number of the next descriptor given
+  // Keys {dir, chan, ring entry} and {dir, chan, descriptor number} (feed_key).
+  int unsigned fed_at[longint unsigned];  // number of the descriptor in that entry
+  bit fed_back[longint unsigned];  // returned
+  logic [31:0] fed_status[longint unsigned];  // receive status word as written
+  logic [31:0] fed_buf[longint unsigned];  // and its buffer address
+  longint unsigned fed_returns[$];  // {dir, chan} returned since the last service
+  longint unsigned service_ticks = 0;
+  longint unsigned descs_fed = 0;
 
   ////// Clock, reset, models //////
 
@@ -318,6 +349,8 @@ module tb_mdh_top;
       eq_known = 1'b1;
     end else if (key == "eq_size") begin
       eq_size = dec_value(value, ok);
+    end else if (key == "service_cycles") begin
+      service_cycles = dec_value(value, ok);
     end else begin
       n = indexed_key(key, "ppm", "", ok2);
       if (ok2 && n < NumHighways) begin
@@ -377,10 +410,18 @@ module tb_mdh_top;
     if (!ok) fail($sformatf("%s: bad value in %s", where, tok));
   endfunction
 
+  // The tokens of the next line of a text file; 0 at its end.
+  function automatic bit next_tokens(input int fd, inout int line_no, output string toks[$]);
+    string line;
+    if ($fgets(line, fd) <= 0) return 1'b0;
+    line_no++;
+    split_line(line, toks);
+    return 1'b1;
+  endfunction
+
   // The command line names the case; its plusargs file sets the run; the command line wins.
   task automatic read_settings();
     string path;
-    string line;
     string toks[$];
     string value;
     int    fd;
@@ -398,11 +439,9 @@ module tb_mdh_top;
       $display("tb_mdh_top: no %s, using defaults", path);
     end else begin
       line_no = 0;
-      while ($fgets(
-          line, fd
-      ) > 0) begin
-        line_no++;
-        split_line(line, toks);
+      while (next_tokens(
+          fd, line_no, toks
+      )) begin
         foreach (toks[i]) apply_arg(toks[i], $sformatf("plusargs.txt:%0d", line_no));
       end
       $fclose(fd);
@@ -423,6 +462,9 @@ module tb_mdh_top;
     if ($value$plusargs("reset_us=%s", value)) apply_arg({"+reset_us=", value}, "command line");
     if ($value$plusargs("eq_base=%s", value)) apply_arg({"+eq_base=", value}, "command line");
     if ($value$plusargs("eq_size=%s", value)) apply_arg({"+eq_size=", value}, "command line");
+    if ($value$plusargs("service_cycles=%s", value)) begin
+      apply_arg({"+service_cycles=", value}, "command line");
+    end
     for (int h = 0; h < NumHighways; h++) begin
       if ($value$plusargs($sformatf("ppm%0d=%%s", h), value)) begin
         apply_arg($sformatf("+ppm%0d=%s", h, value), "command line");
@@ -505,6 +547,10 @@ module tb_mdh_top;
           $fdisplay(status_fd, "%0.3f %s %0d %0d %08x", $realtime,
                     (ring_ranges[i].dir == 0) ? "r" : "t", ring_ranges[i].chan,
                     (mon_adr - ring_ranges[i].lo) >> 3, mon_dat);
+          if (fed[ring_ranges[i].dir][ring_ranges[i].chan]) begin
+            note_return(ring_ranges[i].dir, ring_ranges[i].chan, (mon_adr - ring_ranges[i].lo) >> 3,
+                        mon_adr, mon_dat);
+          end
           if (ring_ranges[i].dir == 0) begin
             status_writes++;
             if (mon_dat[20]) overrun_cnt++;
@@ -784,6 +830,22 @@ module tb_mdh_top;
         n = dec_value(toks[1], ok);
         if (!ok || n < 0) fail($sformatf("%s: bad count", tag));
         else wait (ev_written >= longint'(n));
+      end else if (cmd == "L" && toks.size() == 2) begin
+        n = dec_value(toks[1], ok);
+        if (!ok || !((n == 1 && !lw_open && !lw_done) || (n == 0 && lw_open))) begin
+          fail($sformatf("%s: L 1 opens the loaded window once, L 0 closes it", tag));
+        end else if (n == 1) begin
+          lw_open    = 1'b1;
+          lw_open_ns = $realtime;
+          lw_cycles0 = u_mem.cycles;
+          lw_busy0   = u_mem.busy_cycles;
+        end else begin
+          lw_open     = 1'b0;
+          lw_done     = 1'b1;
+          lw_close_ns = $realtime;
+          lw_cycles   = u_mem.cycles - lw_cycles0;
+          lw_busy     = u_mem.busy_cycles - lw_busy0;
+        end
       end else if (cmd == "E" && toks.size() == 1) begin
         ended = 1'b1;
       end else begin
@@ -792,8 +854,123 @@ module tb_mdh_top;
     end
     $fclose(fd);
     if (!ended) fail("prog.txt ends without E");
+    if (lw_open) fail("prog.txt leaves the loaded window open");
     u_host.wait_idle();
   endtask
+
+  ////// Host service (+service_cycles) //////
+
+  function automatic longint unsigned feed_key(int unsigned d, int unsigned c, int unsigned n);
+    return {15'd0, d[0], c[15:0], n};
+  endfunction
+
+  // stim/feed.txt: "<r|t> <chan> <n> <word 0> <word 1>", each channel's descriptors in order
+  // from the first not in its ring at the start; entries before it hold descriptors 0..n-1.
+  task automatic read_feed();
+    string       toks    [$];
+    int          fd;
+    int          line_no;
+    int unsigned d;
+    int unsigned c;
+    int unsigned n;
+    bit          ok      [4];
+    desc_t       e;
+    fd = $fopen({case_dir, "/stim/feed.txt"}, "r");
+    if (fd == 0) begin
+      fail("+service_cycles without stim/feed.txt");
+      return;
+    end
+    line_no = 0;
+    while (next_tokens(
+        fd, line_no, toks
+    )) begin
+      if (toks.size() == 0) continue;
+      if (toks.size() != 5 || !(toks[0] == "r" || toks[0] == "t")) begin
+        fail($sformatf("feed.txt:%0d: bad line", line_no));
+        continue;
+      end
+      d       = (toks[0] == "t") ? 1 : 0;
+      c       = dec_value(toks[1], ok[0]);
+      n       = dec_value(toks[2], ok[1]);
+      e.word0 = hex_value(toks[3], ok[2]);
+      e.word1 = hex_value(toks[4], ok[3]);
+      if (!(ok[0] && ok[1] && ok[2] && ok[3]) || c >= NumChannels || !ring_ok[d][c] ||
+          (fed[d][c] && n != fed_next[d][c] + feed_q[d][c].size()) ||
+          (!fed[d][c] && (n == 0 || n > (1 << ring_log2[d][c])))) begin
+        fail($sformatf("feed.txt:%0d: bad line", line_no));
+        continue;
+      end
+      if (!fed[d][c]) begin
+        fed[d][c] = 1'b1;
+        fed_next[d][c] = n;
+        for (int unsigned k = 0; k < n; k++) fed_at[feed_key(d, c, k)] = k;
+      end
+      feed_q[d][c].push_back(e);
+    end
+    $fclose(fd);
+  endtask
+
+  // A status or write-back acknowledged in a refilled ring: the descriptor returned.
+  function automatic void note_return(int unsigned d, int unsigned c, int unsigned entry,
+                                      logic [31:0] adr, logic [31:0] word1);
+    longint unsigned key;
+    if (!fed_at.exists(feed_key(d, c, entry))) begin
+      fail($sformatf("channel %0d: ring entry %0d returned, never given", c, entry));
+      return;
+    end
+    key = feed_key(d, c, fed_at[feed_key(d, c, entry)]);
+    if (d == 0) begin
+      fed_status[key] = word1;
+      fed_buf[key] = u_mem.peek(adr - 32'd4);
+    end
+    if (!fed_back.exists(key)) begin
+      fed_back[key] = 1'b1;
+      fed_returns.push_back(feed_key(d, c, 0));
+    end
+  endfunction
+
+  // One descriptor given for each one returned: word 0, then word 1 with OWN.
+  function automatic void give_descriptors();
+    while (fed_returns.size() != 0) begin
+      longint unsigned key;
+      int unsigned d;
+      int unsigned c;
+      int unsigned entry;
+      logic [31:0] adr;
+      desc_t e;
+      key = fed_returns.pop_front();
+      d   = int'(key >> 48);
+      c   = int'((key >> 32) & 64'hFFFF);
+      if (feed_q[d][c].size() == 0) continue;
+      e = feed_q[d][c].pop_front();
+      entry = fed_next[d][c] & ((1 << ring_log2[d][c]) - 1);
+      adr = ring_base[d][c] + 32'(8 * entry);
+      u_mem.preload(adr, e.word0);
+      u_mem.preload(adr + 32'd4, e.word1);
+      fed_at[feed_key(d, c, entry)] = fed_next[d][c];
+      fed_next[d][c]++;
+      descs_fed++;
+    end
+  endfunction
+
+  // Every service_cycles the host gives descriptors for those returned, and once the first
+  // event is in, consumes the event queue (EQ_CONS := EQ_PROD).
+  initial begin : host_service
+    logic [31:0] prod;
+    wait (args_ready);
+    if (service_cycles != 0) begin
+      wait (por_done);
+      while (!prog_ended) begin
+        repeat (service_cycles) @(posedge clk);
+        service_ticks++;
+        give_descriptors();
+        if (ev_written != 0) begin
+          u_host.read(EqProdAddr, prod, "host service: EQ_PROD");
+          u_host.write(EqConsAddr, {16'h0, prod[15:0]}, "host service: EQ_CONS");
+        end
+      end
+    end
+  end
 
   ////// Results //////
 
@@ -805,14 +982,21 @@ module tb_mdh_top;
     end
   endtask
 
-  // out/<name><c>.txt for every receive ring.
+  // out/<name><c>.txt for every receive ring; a refilled ring lists its returned descriptors
+  // by number, up to the first not returned.
   task automatic dump_rx_rings(input string name);
     int fd;
     for (int c = 0; c < NumChannels; c++) begin
       if (ring_ok[0][c]) begin
         fd = $fopen($sformatf("%s/out/%s%0d.txt", case_dir, name, c), "w");
         if (fd == 0) $fatal(1, "tb_mdh_top: cannot write %s/out", case_dir);
-        u_mem.dump_rx_ring(fd, ring_base[0][c], ring_log2[0][c]);
+        if (fed[0][c]) begin
+          for (int unsigned n = 0; fed_back.exists(feed_key(0, c, n)); n++) begin
+            u_mem.dump_rx_entry(fd, n, fed_status[feed_key(0, c, n)], fed_buf[feed_key(0, c, n)]);
+          end
+        end else begin
+          u_mem.dump_rx_ring(fd, ring_base[0][c], ring_log2[0][c]);
+        end
         $fclose(fd);
       end
     end
@@ -873,6 +1057,18 @@ module tb_mdh_top;
     for (int h = 0; h < NumHighways; h++) begin
       $fdisplay(fd, "map_changes_hwy%0d %0d", h, swaps_per_hwy[h]);
     end
+    if (lw_done) begin
+      $fdisplay(fd, "busy_pct_window %0.2f",
+                (lw_cycles == 0) ? 0.0 : 100.0 * real'(lw_busy) / real'(lw_cycles));
+      $fdisplay(fd, "window_open_ns %0.3f", lw_open_ns);
+      $fdisplay(fd, "window_close_ns %0.3f", lw_close_ns);
+      $fdisplay(fd, "window_cycles %0d", lw_cycles);
+      $fdisplay(fd, "window_busy_cycles %0d", lw_busy);
+    end
+    if (service_cycles != 0) begin
+      $fdisplay(fd, "service_ticks %0d", service_ticks);
+      $fdisplay(fd, "descs_fed %0d", descs_fed);
+    end
     $fdisplay(fd, "resets %0d", resets);
     if (resets != 0) begin
       $fdisplay(fd, "rst_assert_ns %0.3f", rst_assert_ns);
@@ -897,6 +1093,7 @@ module tb_mdh_top;
     if (status_fd == 0) $fatal(1, "tb_mdh_top: cannot write %s/out", case_dir);
     $fdisplay(status_fd, "# ack time (ns), dir, channel, ring index, word 1 written");
     build_ring_ranges();
+    if (service_cycles != 0) read_feed();
     u_mem.configure(stall_p, ack_min, ack_max, seed);
     u_mem.set_err_drop(err_drop);
     foreach (err_addrs[i]) u_mem.add_err_addr(err_addrs[i]);
@@ -915,6 +1112,7 @@ module tb_mdh_top;
              NumChannels, case_dir);
     wait (por_done);
     run_prog();
+    prog_ended = 1'b1;
     @(negedge clk);
     close_window();
     /* verilator lint_off ZERODLY */
