@@ -40,7 +40,7 @@ test: | $(BUILD)
 	@$(PY) dv/regress.py test --configs "$(CFGS)" --jobs $(JOBS)
 
 fullload: | $(BUILD)
-	@$(PY) dv/regress.py test --configs linecard --cases "fullload fullload_1024 fullload_bunch" --top-only --jobs $(JOBS)
+	@$(PY) dv/regress.py test --configs linecard --cases "fullload fullload_1024 fullload_bunch fullload_bunch32" --top-only --jobs $(JOBS)
 
 sim: | $(BUILD)
 	@$(PY) dv/regress.py test --configs linecard --cases ref30 --top-only --jobs $(JOBS)

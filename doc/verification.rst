@@ -307,7 +307,8 @@ Key                   Meaning
                       ``loopback``, ``faults`` [{hwy, frame, kind}],
                       ``clk_stops`` [{hwy, frame, us}]
 ``map``               ``style``: channels only, ``random``, ``even``,
-                      ``twoslot``, ``mixed464`` (the sizing rule's map)
+                      ``twoslot`` (``shuffle`` false: adjacent slots), ``mixed464``
+                      (the sizing rule's map)
 ``channels``          [{chan, hwy, slots, mask, tx_slots, rx, tx}]; ``rx`` or
                       ``tx`` null: direction unused
 ``defaults``          ``rx``/``tx`` settings for every channel
@@ -322,7 +323,9 @@ receive frame         ``len``, ``payload``, ``flags`` before it, ``share_zero``,
                       ``idle_ones``, ``start_frame``, ``gap_frames``,
                       ``abort_after``, ``extra_bits``, ``bad_fcs``, ``raw_bits``
 ``gen``               ``count``, ``fill``, ``len`` [a, b], ``payload`` (random,
-                      heavy, 7e, ff, zeros, count, nostuff, or weights),
+                      heavy, 7e, ff, zeros, count, nostuff, ``7eff:<share>``: that
+                      share of the octets 0x7E or 0xFF, or weights), ``clip``
+                      (default true: the last frame shortened to fit),
                       ``flags``, ``share_zero``, ``idle_ones``, ``errors``
                       {abort, bad_fcs, non_octet}; a list of phases with
                       ``window``, ``share``, ``span``, ``otherwise``
@@ -869,6 +872,12 @@ Test                        What it shows                                       
                             and the 1,024 x 2-slot map
 ``fullload_bunch``          1,024 two-slot channels closing and ending frames in the        worst latency
                             same 125 us; and the 32-octet-only load
+``fullload_bunch32``        1,024 channels of two adjacent slots, both directions started   worst latency
+                            together: 32-octet frames (30 + FCS-16, 2 % of octets 0x7E or
+                            0xFF) received and 30-octet frames sent back to back at full
+                            line rate, 20 ms; rings of 8 and the event queue (2^15) served
+                            by the host every 2,000 cycles, three transmit frames given at
+                            a time; busy and latency also over the loaded window
 ==========================  ==============================================================  ============================
 
 Targets measured by ``fullload`` and quoted in the README: overrun, underrun and
@@ -900,7 +909,8 @@ Runs
 
 ``make test`` runs the self-tests, the unit tests and every top-level case except
 the full-load ones in both configurations; ``make fullload`` runs ``fullload``,
-``fullload_1024`` and ``fullload_bunch`` (about 80 s each); ``make sim`` runs
+``fullload_1024``, ``fullload_bunch`` and ``fullload_bunch32`` (80 to 200 s each);
+``make sim`` runs
 ``ref30``. Known failures are listed in ``dv/tests/known_failures.txt`` and
 ``known_issues.rst``; they run, are reported as KNOWN, and fail the run if they
 pass. Coverage, formal proofs and mutants are not run yet.

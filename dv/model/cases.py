@@ -68,6 +68,7 @@ def parse_slots(spec, default_mask=0xFF):
 # --- payloads -----------------------------------------------------------------
 
 HEAVY = (0x7E, 0xFF, 0x3F, 0xFC, 0x7C, 0x1F, 0xF8, 0xFE, 0x7F, 0xBF)
+PLAIN = tuple(b for b in range(256) if b not in (0x7E, 0xFF))
 
 
 def make_payload(style, length, rng, fcs=16):
@@ -91,6 +92,11 @@ def make_payload(style, length, rng, fcs=16):
                      for _ in range(length))
     if style == 'nostuff':
         return nostuff_payload(length, rng, fcs)
+    if style.startswith('7eff:'):
+        # that share of the octets 0x7E or 0xFF, the others random and neither
+        share = float(style[5:])
+        return bytes(rng.choice((0x7E, 0xFF)) if rng.random() < share else
+                     rng.choice(PLAIN) for _ in range(length))
     raise CaseError('unknown payload style %s' % style)
 
 

@@ -66,6 +66,14 @@ def fast_crc_and_stuffing_equal_tables():
 
 
 @test
+def payload_7eff_share():
+    rng = random.Random(31)
+    data = cases.make_payload('7eff:0.02', 200000, rng)
+    hits = sum(1 for b in data if b in (0x7E, 0xFF))
+    assert 0.018 < hits / len(data) < 0.022 and data.count(0x7E) and data.count(0xFF)
+
+
+@test
 def zero_insertion():
     bits, run = hdlc.stuff_bytes(b'\xff\x03')
     assert ''.join(map(str, bits)) == '11111' '0' '11111' '0' '000000' and run == 0
