@@ -753,8 +753,8 @@ Job. Serve the request queues: move data between pools and host buffers, fetch
 descriptors, write status and descriptor write-back, through one Wishbone B4
 pipelined master.
 
-Scheduling. D0 takes, in this order: a completion (below), then the receive and
-transmit request FIFOs alternately (round robin, skipping an empty one). No RAM
+Scheduling. D0 takes, in this order: a continuation and a completion (below), then
+the receive and transmit request FIFOs alternately (round robin, skipping an empty one). No RAM
 is searched: the FIFOs hold exactly the channels that need work. A channel has
 at most one service in flight, from its pop until its completion, because it
 stays ``queued`` until ``done``.
@@ -764,7 +764,12 @@ write has priority over a new service's read, one access per cycle), DMA
 configuration and the peer mirror; D2 registered; D3 plan one bus transaction;
 D4 put it into ``mdh_wbm`` and the service into a 4-entry service table (the
 state word read in D1 and the plan). A service does one bus transaction; the
-channel is re-pushed (``more``) if work remains, so channels take turns.
+channel is re-pushed (``more``) if work remains, so channels take turns. A
+receive pass that the buffer's room or the region's wrap cut short of 16 words
+with words still below the wp mirror (typically a frame's status word behind its
+last data word) is continued instead: the channel stays ``queued`` and waits in
+a one-entry register that D0 takes first, so a frame's status does not wait in
+the FIFO twice. While the register is taken, such a pass is re-pushed.
 
 Completion. When the transaction's last response is in (or it was cancelled),
 its table entry returns through D0 with the results (words moved, status word

@@ -1,4 +1,4 @@
-// DMA engine (doc/architecture.rst, DMA engine): D0 takes a completion, then
+// DMA engine (doc/architecture.rst, DMA engine): D0 takes a continuation, a completion, then
 // error reports, commands, register accesses and the request FIFOs (round
 // robin); D1 reads state, configuration and mirror; D2 registers; D3 plans one
 // transaction; D4 hands it to the master and the service table.
@@ -151,6 +151,10 @@ module mdh_dma
 
   logic  s1_valid_q;
   item_t s1_q;
+  // Continuation: a receive channel served again at once after a pass that the buffer's
+  // room or the region's wrap cut short with words left (doc/architecture.rst, Scheduling).
+  logic cont_valid_q, s1_cont, rx_cont;
+  logic [ChanW-1:0] cont_chan_q;
   logic lk_err, lk_halt, lk_kick, lk_berr;
   dma_pend_e lk_pend, f_pend;
   cmd_tag_t lk_ptag;
@@ -274,10 +278,11 @@ module mdh_dma
 
   // Quiet: no service in flight, nothing queued in the master, no transmit word
   // waiting for the pool.
-  assign q_ready = q_active_q && !q_match_tb && !wbi.q_busy && (!q_dir_q || txb_empty);
+  assign q_ready = q_active_q && !q_match_tb && !wbi.q_busy && (!q_dir_q || txb_empty) &&
+      !(cont_valid_q && !q_dir_q && (cont_chan_q == q_chan_q));
 
   ////// D0: choose one item per cycle //////
-  logic out_ok, cpl_any, free_any, pop_any, pop_dir, rr_q;
+  logic out_ok, cpl_any, free_any, pop_any, pop_dir, rr_q, sel_cont;
   logic [SvcIdxW-1:0] cpl_idx, free_idx;
   logic sel_cpl, sel_ferr, sel_qdone, sel_poke, sel_cmd, sel_sw, sel_pop, sel_any;
   item_t d0_item;
@@ -319,8 +324,11 @@ module mdh_dma
     sel_cmd   = 1'b0;
     sel_sw    = 1'b0;
     sel_pop   = 1'b0;
+    sel_cont  = 1'b0;
     if (!sweep_q && out_ok) begin
-      if (cpl_any) begin
+      if (cont_valid_q && free_any) begin
+        sel_cont = 1'b1;
+      end else if (cpl_any) begin
         sel_cpl = 1'b1;
       end else if (wbi.ferr_valid) begin
         sel_ferr = 1'b1;
@@ -339,7 +347,8 @@ module mdh_dma
     end
   end
 
-  assign sel_any = sel_cpl || sel_ferr || sel_qdone || sel_poke || sel_cmd || sel_sw || sel_pop;
+  assign sel_any = sel_cont || sel_cpl || sel_ferr || sel_qdone || sel_poke || sel_cmd || sel_sw ||
+      sel_pop;
   assign wbi.ferr_ready = sel_ferr;
   assign cmd.ready = sel_cmd;
   assign cfg.gnt = sel_sw;
@@ -352,7 +361,12 @@ module mdh_dma
     d0_item.sw_we    = cfg.we;
     d0_item.sw_addr  = cfg.addr;
     d0_item.sw_wdata = cfg.wdata;
-    if (sel_cpl) begin
+    if (sel_cont) begin
+      d0_item.kind = ItSvc;
+      d0_item.dir  = 1'b0;
+      d0_item.chan = cont_chan_q;
+      d0_item.svc  = free_idx;
+    end else if (sel_cpl) begin
       d0_item.kind = ItCpl;
       d0_item.dir  = tb_dir_q[cpl_idx];
       d0_item.chan = tb_chan_q[cpl_idx];
@@ -466,7 +480,8 @@ module mdh_dma
     .fen_o       (rx_fen),
     .ev_valid_o  (rx_ev_valid),
     .ev_o        (rx_ev),
-    .pend_done_o (rx_pend_done)
+    .pend_done_o (rx_pend_done),
+    .cont_o      (rx_cont)
   );
 
   mdh_dma_tx_done u_tx_done (
@@ -509,7 +524,7 @@ module mdh_dma
     cd_push  = 1'b0;
     cd_in    = '{op: s1_q.op, dir: s1_q.dir, chan: s1_q.chan, tag: s1_q.tag};
     if (s1_cpl) begin
-      ctl_push  = 1'b1;
+      ctl_push  = !s1_cont;  // a continuation stays queued and is served at once
       ctl_in.op = s1_q.dir ? tx_ctl_op : rx_ctl_op;
       ev_push   = s1_q.dir ? tx_ev_valid : rx_ev_valid;
       cd_push   = pend_done;
@@ -575,6 +590,25 @@ module mdh_dma
       f_pend = PendAbort;
     end else begin
       f_pend = PendNone;
+    end
+  end
+
+  // One continuation waits at a time; while one waits, the next such pass is re-queued.
+  assign s1_cont = s1_cpl && !s1_q.dir && rx_cont && (!cont_valid_q || sel_cont);
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      cont_valid_q <= 1'b0;
+    end else if (s1_cont) begin
+      cont_valid_q <= 1'b1;
+    end else if (sel_cont) begin
+      cont_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (s1_cont) begin
+      cont_chan_q <= s1_q.chan;
     end
   end
 
@@ -895,7 +929,7 @@ module mdh_dma
       tb_valid_q <= '0;
       tb_done_q  <= '0;
     end else begin
-      if (sel_pop) begin
+      if (sel_pop || sel_cont) begin
         tb_valid_q[free_idx] <= 1'b1;
       end
       if (sel_cpl) begin
@@ -915,8 +949,8 @@ module mdh_dma
   end
 
   always_ff @(posedge clk_i) begin
-    if (sel_pop) begin
-      tb_dir_q[free_idx]  <= pop_dir;
+    if (sel_pop || sel_cont) begin
+      tb_dir_q[free_idx]  <= d0_item.dir;
       tb_chan_q[free_idx] <= d0_item.chan;
     end
     if (s4_valid_q) begin

@@ -33,7 +33,8 @@ module mdh_dma_rx_done
   output fen_entry_t                fen_o,
   output logic                      ev_valid_o,
   output event_t                    ev_o,
-  output logic                      pend_done_o
+  output logic                      pend_done_o,
+  output logic                      cont_o         // served again at once, not re-queued
 );
   logic [RegionW-1:0] size;
   logic [RingIdxW-1:0] mask, cur_idx;
@@ -62,6 +63,11 @@ module mdh_dma_rx_done
       (errany || ((st_o.rp == wp_i.wp) && (st_o.rp_lap == wp_i.lap)));
   // In error with a step pending, the channel is served again when its engine asks.
   assign ctl_op_o = (errany && (pend_i != PendNone) && !pend_done_o) ? SvcDone : ctl_base;
+  // A pass cut short of a full burst by the buffer's room or the region's wrap, with words
+  // left in the pool (a frame's status after its last data word): served again at once, so
+  // the status does not wait in the request FIFO a second time.
+  assign cont_o = chan_valid_i && !errany && (plan_i.kind == PlData) && !res_i.st_found &&
+      (avail_left != '0) && (plan_i.n != BeatW'(MaxBurst)) && (ctl_op_o == SvcDoneMore);
 
   // A frame longer than the buffer: LENGTH := SIZE, LEN_VIOL, ERR.
   always_comb begin

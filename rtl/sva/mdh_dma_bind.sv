@@ -2,9 +2,9 @@
 bind mdh_dma mdh_dma_chk u_dma_chk (
   .clk_i,
   .rst_ni,
-  .sel_pop   (sel_pop),
+  .sel_pop   (sel_pop || sel_cont),  // a new service: a pop or a continuation
   .free_idx  (free_idx),
-  .pop_dir   (pop_dir),
+  .pop_dir   (d0_item.dir),
   .pop_chan  (d0_item.chan),
   .tb_valid  (tb_valid_q),
   .tb_dir    (tb_dir_q),
