@@ -68,6 +68,7 @@ def parse_slots(spec, default_mask=0xFF):
 # --- payloads -----------------------------------------------------------------
 
 HEAVY = (0x7E, 0xFF, 0x3F, 0xFC, 0x7C, 0x1F, 0xF8, 0xFE, 0x7F, 0xBF)
+PLAIN = tuple(b for b in range(256) if b not in (0x7E, 0xFF))
 
 
 def make_payload(style, length, rng, fcs=16):
@@ -91,6 +92,11 @@ def make_payload(style, length, rng, fcs=16):
                      for _ in range(length))
     if style == 'nostuff':
         return nostuff_payload(length, rng, fcs)
+    if style.startswith('7eff:'):
+        # that share of the octets 0x7E or 0xFF, the others random and neither
+        share = float(style[5:])
+        return bytes(rng.choice((0x7E, 0xFF)) if rng.random() < share else
+                     rng.choice(PLAIN) for _ in range(length))
     raise CaseError('unknown payload style %s' % style)
 
 
@@ -175,6 +181,17 @@ def expand(name, config, raw=None):
     sc.err_mode = host.get('err_mode', 'answer-all')
     if sc.err_mode not in ('answer-all', 'drop') or not 0 <= sc.ack_min <= sc.ack_max:
         raise CaseError('host: err_mode answer-all or drop, 0 <= ack_min <= ack_max')
+    # host rings of a fixed size, refilled by the host service every service_cycles: every
+    # receive descriptor given, tx_given transmit frames at a time
+    sc.ring = host.get('ring')
+    sc.tx_given = host.get('tx_given')
+    sc.service_cycles = host.get('service_cycles', 0)
+    if sc.ring is not None:
+        if sc.ring not in [1 << k for k in range(1, 13)] or \
+                not 1 <= (sc.tx_given or sc.ring) <= sc.ring:
+            raise CaseError('host: ring 2..4096 (a power of two), 1 <= tx_given <= ring')
+    sc.load_window = bool(spec.get('load_window', False))
+    sc.window_us = None         # the loaded window, once the frames are placed
     framer = spec.get('framer', {})
     sc.loopback = bool(framer.get('loopback', False))
     sc.ppm = {}

@@ -67,6 +67,14 @@ def fast_crc_and_stuffing_equal_tables():
 
 
 @test
+def payload_7eff_share():
+    rng = random.Random(31)
+    data = cases.make_payload('7eff:0.02', 200000, rng)
+    hits = sum(1 for b in data if b in (0x7E, 0xFF))
+    assert 0.018 < hits / len(data) < 0.022 and data.count(0x7E) and data.count(0xFF)
+
+
+@test
 def zero_insertion():
     bits, run = hdlc.stuff_bytes(b'\xff\x03')
     assert ''.join(map(str, bits)) == '11111' '0' '11111' '0' '000000' and run == 0
@@ -1063,6 +1071,9 @@ def emulate(g, rundir, extra_frames=16):
         if sc.hw_reset:
             fh.write('rst_assert_ns %.1f\nrst_release_ns %.1f\n'
                      % (1000 * sc.rst_assert_us, 1000 * sc.rst_release_us))
+        if sc.window_us:
+            fh.write('window_open_ns %.1f\nwindow_close_ns %.1f\n'
+                     % tuple(1000 * t for t in sc.window_us))
     # frame pulses and status writes: every status 10 us after its closing flag
     bit = 125000.0 / (8 * sc.S)
     for h in range(sc.H):
@@ -1134,7 +1145,7 @@ def check_program(g):
         p = line.split()
         op = p[0]
         assert op in ('W', 'WE', 'R', 'M', 'F', 'T', 'Q', 'E', 'C', 'V', 'P', 'X', 'A', 'K', 'G',
-                      'U'), line
+                      'U', 'L'), line
         if op == 'M':
             a, v = int(p[1], 16), int(p[2], 16)
             assert a % 4 == 0 and a < hostprog.MEM_LIMIT, line
@@ -1143,8 +1154,8 @@ def check_program(g):
             # a re-arm: an entry of a ring, a buffer given (its frame preloaded), OWN
             a, w0, w1 = int(p[1], 16), int(p[2], 16), int(p[3], 16)
             assert w1 >> 31 and a in rearm_ok and w0 >= hostprog.MEM_BASE, line
-        elif op in ('WE', 'P', 'X', 'K', 'G', 'U'):
-            continue                 # refused writes, polls, rst_ni, memory owner, reads
+        elif op in ('WE', 'P', 'X', 'K', 'G', 'U', 'L'):
+            continue               # refused writes, polls, rst_ni, memory owner, reads, window
         elif op in ('W', 'R'):
             a, v = int(p[1], 16), int(p[2], 16)
             assert a < 1 << 20 and a % 4 == 0, line
@@ -1206,15 +1217,24 @@ def check_program(g):
                 if d == 'tx' and spread and h != spread[1]:
                     tab = tuple(None if e and e[0] == spread[0] else e for e in tab)
                 assert tl.table(h, f) == tab, '%s map of highway %d at frame %d' % (d, h, f)
-    # transmit frames in host memory equal the expected frame list
+    # transmit frames in host memory (the ring, then the descriptors the host service
+    # gives, numbered on from the ring's) equal the expected frame list
     mem0 = tx_seen or mem
+    feed = {}
+    for d, c, n, w0, w1 in g.layout['feed']:
+        feed.setdefault((d, c), []).append((n, w0, w1))
     for c, tl in g.timelines.items():
         ring, log2 = g.layout['rings'][(c, 'tx')]
-        frames = []
+        descs = []
         for i in range(1 << log2):
             a, w1 = mem0.get(ring + 8 * i, 0), mem0.get(ring + 8 * i + 4, 0)
             if not w1 >> 31:
                 break
+            descs.append((a, w1))
+        more = feed.get(('t', c), [])
+        assert [n for n, _, _ in more] == list(range(len(descs), len(descs) + len(more)))
+        frames = []
+        for a, w1 in descs + [(w0, w1) for _, w0, w1 in more]:
             n = w1 & 0x3FFF
             data = b''.join(mem0.get(a + 4 * k, 0).to_bytes(4, 'little')
                             for k in range((n + 3) // 4))[:n]
@@ -1229,7 +1249,9 @@ def check_program(g):
         assert cfg[0x40000 + 32 * c + 8] == ring and cfg[0x40000 + 32 * c + 12] == log2
         owned = [i for i in range(1 << log2) if mem.get(ring + 8 * i + 4, 0) >> 31]
         # with re-armed descriptors each one carries two frames
-        assert len(owned) * (2 if c in sc.rx_lap else 1) >= len(epochs[-1]), \
+        more = feed.get(('r', c), [])
+        assert [n for n, _, _ in more] == list(range(len(owned), len(owned) + len(more)))
+        assert (len(owned) + len(more)) * (2 if c in sc.rx_lap else 1) >= len(epochs[-1]), \
             'rx ring of channel %d' % c
     # pools: disjoint regions inside the pool, sizing rule unless the case says
     for d, off in (('rx', 4), ('tx', 0x14)):
@@ -1321,6 +1343,10 @@ def case_test(args):
             n = sum(len(es) for ep in g.rings.values()
                     for es in (ep[-1:] if g.sc.hw_reset else ep))
             assert lat and abs(lat[0] - 10.0) < 0.01 and lat[1] == n, 'latency %s' % (lat,)
+            if g.sc.window_us:
+                figs = mdh_check.latency_figures(info, os.path.join(tmp, 'out'),
+                                                 mdh_check.read_figures(os.path.join(tmp, 'out')))
+                assert 0 < figs['lat_frames_window'] < n and not figs.get('lat_late_frames'), figs
         planted_errors(g, tmp, lines, streams)
         return None, time.time() - t0
     except Exception as e:
