@@ -323,12 +323,14 @@ needed at the edge launching slot s+1 (8 bit periods)       976 ns
 margin                                                      147 ns
 ==========================================================  =========
 
-The core budget inside this is 36 cycles (450 ns); the transmit engine uses at
-most 17 + 7 + 10 = 34. Command tokens enter T0 only in a cycle with no highway
-request pending, so they never add to it, and the interlock can only be taken
-behind a token (two requests of one channel are a timeslot apart), whose
-seven-cycle wait is counted above. Minimal runs at a quarter of the bit rate
-and has four times the margin. An assertion (no TXF underflow while ALIGNED)
+The core budget inside this is 36 cycles (450 ns); one interlock wait gives
+17 + 7 + 10 = 34. Command tokens enter T0 only in a cycle with no highway
+request pending, but they can sit in the 4-deep hold buffer between requests:
+three channels whose tokens each meet their own channel's request chain three
+waits, and the core part becomes 44 cycles (550 ns): 954 ns against 976 ns,
+a margin of 23 ns, the worst case of this budget (it needs three commands
+written within a few cycles of three requests of their channels). Minimal runs
+at a quarter of the bit rate and has four times the margin. An assertion (no TXF underflow while ALIGNED)
 checks it in every test, including tests with all 16 highways in phase.
 
 Timeslot map (``mdh_tsmap``)
@@ -672,7 +674,7 @@ request of the head's highway)                 most seven cycles: nothing enters
 With a legal map a channel's requests come from one highway, one timeslot (78
 cycles) apart, so the head waits only behind a token or, after a backlog,
 behind the channel's previous request; each is counted by a cover point, and
-the prefetch budget counts one wait. A channel on several highways (a map
+the prefetch budget counts up to three. A channel on several highways (a map
 violation) sends 0xFF on each request that meets the channel in flight from
 another highway; it stalls no other highway. Waiting is a correct stall, not
 forwarding, because the pool read sits between context read and write.
@@ -957,7 +959,7 @@ failed if it got the ERR or only part of its answers (the slave went silent
 inside it: its channel's ``error`` bit is set too);
 every younger slot has no answer yet (answers are in order) and is issued
 again from its first beat, in table order, before any new transaction, or
-cancelled if its channel now has ``error`` set (cancelled slots retire in
+cancelled if its channel now has ``error`` set (never an event write; cancelled slots retire in
 table order, so tags complete in order). A receive write is re-issued from the
 pool (``rp`` advances only at its completion): the prefetch is emptied, pool
 reads in flight are discarded and the stream restarts at that slot's pool
@@ -969,21 +971,22 @@ never re-issued (below).
 Hand-back writes. A receive status write and a transmit write-back give a
 descriptor to software, which may re-arm it at once, so neither may be
 performed twice. Such a write is offered only with nothing older outstanding:
-no beat offered and every accepted beat answered, with no ERR so far in the
-cycle. It may load in the clock of the last ACK; after a read (WE changes only
+no transaction with beats left to offer and every accepted beat answered,
+with no ERR so far in the cycle. It may load in the clock of the last ACK; after a read (WE changes only
 once drained) or an ERR it waits for CYC low. It is then the oldest unanswered
 beat of a cycle that has taken no ERR: an ERR of a younger transaction comes
 after its own answer (answers are in order), so no abort leaves it unanswered,
 and an ERR of its own means it was not performed. Candidates keep their order
 (re-issue, fenced head, work head); when the first is a hand-back write that
 waits for the port to drain, nothing starts in its place, so work never
-overtakes it. Younger transactions follow it at once, and data bursts and
-descriptor reads stay four outstanding. Event writes are not held: software
-never writes an event entry, and a re-issued event write rewrites the same
-word before any later write to that entry.
+overtakes it. Younger writes follow it at once; the four-outstanding limit is
+unchanged. Event writes are not held: software never writes an event entry,
+and a re-issued event write rewrites the same word before any later write to
+that entry (so a hole's slot may hold its entry; software trusts
+``EQ_PROD``).
 
 Cost: each hand-back write waits for the answer of the beat before it, up to
-L cycles with CYC high that overlapped before, and a clock more with CYC low
+3 cycles (L on average) with CYC high that overlapped before, and a clock more with CYC low
 after a read (Budgets: Wishbone master occupancy; Closing flag to status
 write).
 
@@ -997,9 +1000,14 @@ Registers and events (``mdh_regs``, ``mdh_evq``)
 ------------------------------------------------
 
 Slave. Wishbone B4 pipelined, one request accepted per cycle when not stalled,
-responses in order, one cycle of latency for flop registers and three for
-RAM-backed windows (the slave stalls while a RAM answer is pending or a RAM
-port is busy). ``wbs_stall_o`` is combinational from ``wbs_adr_i``,
+responses in order. Latency from acceptance to ACK with the RAMs free: flop
+registers 1 clock, map windows 6, channel configuration writes 4 and reads 6,
+DMA windows 6 or 7 (three clocks after the DMA's grant). While an engine or the
+copy engine uses a RAM port the slave accepts the access and holds its answer
+(a refused shadow write was answered 33 clocks after acceptance under
+traffic); it does not stall for it. No window waits for the master port;
+``slave_lat_stall`` bounds every access at 80 clocks during long master
+stalls. ``wbs_stall_o`` is combinational from ``wbs_adr_i``,
 ``wbs_we_i`` and ``wbs_sel_i`` (address decode of the window and of ``CMD``,
 then an AND with registered busy flags), an input-to-output path that an
 interconnect which registers nothing between its master and this slave must
@@ -1080,15 +1088,17 @@ item, so they wait (the DMA's scheduler then waits for every channel).
 Sources that could wait only by stalling every channel or highway drop
 instead, and the drop is counted (below): the receive engine's 4-deep LOST
 FIFO (R6) and the transmit engine's 4-deep UNDERRUN FIFO (T9) when full, and
-the highway bank's and the maps' pending flag (one per highway and type,
-keeping the newest state) when a new event finds it still set. The writer
+the highway bank's pending flags (one per highway and type) and the maps'
+(one per highway and direction; one swap completes per cycle in each
+direction's map), keeping the newest state, when a new event finds its flag
+still set. The writer
 allocates the next slot (``alloc``) and puts the entry into the fenced queue
 (fenced on the write it reports, if any); several event writes can be
 outstanding. ``EQ_PROD`` advances, in order, as their acknowledges
 arrive, and only then does the coalescing logic count them. Drops: an event
 that finds the queue full (``alloc - EQ_CONS == size``) is not written, and
 one that a source could not keep never reaches staging; ``EQ_LOST`` counts
-both; ``IRQ_STATUS.OVERFLOW`` is set at the first drop; when space
+both; ``IRQ_STATUS.OVERFLOW`` is set at every drop; when space
 returns, the next entry written is an OVERFLOW event carrying the count N,
 and ``EQ_LOST`` is reduced by N (drops after N was taken stay counted). An event
 write that gets ERR leaves a hole: ``EQ_PROD`` passes it, ``EQ_LOST`` counts
@@ -1184,9 +1194,12 @@ same, 1,024 x 2-slot map        8.2 M       5.5 M            **34.3 %**    27.5 
 
 The requirement's load (32..1,500 octets) meets the 40 % limit with either map,
 even with no overlap of acknowledge tails (at L = 3 without overlap: 31.3 % and
-41.2 %, so the 1,024-channel map is the edge case and is measured). A load of
-only 32-octet frames is not a target; it may exceed 40 % (36 to 49 %), and the
-test that measures it records the figure. Status writes and write-backs wait
+41.2 %, so the 1,024-channel map is the edge case and is measured). Measured
+over the window in which both directions are loaded (``make fullload``,
+``busy_pct_window``): 31.0 % (464 channels) and 38.9 % (1,024 x 2), above the
+table's figures. A load of only 32-octet frames is not a target and exceeds
+40 %: 51.5 % over the loaded window with 1,024 x 2 channels, both directions at
+full line rate (``fullload_bunch32``), beyond the table's no-overlap 48.7 %. Status writes and write-backs wait
 for the answer of the beat before them (DMA engine, Hand-back writes): 2 per
 frame pair, 920 k/s in the 32-octet rows, at most +2.3 % there, +1.2 % where
 the right-hand column assumed half of L hidden (the no-overlap column already
@@ -1201,17 +1214,24 @@ packing (<= 3 more slots, 2.9 us), FIFO crossing (0.05 us), R0..R6 (0.1 us),
 service queue wait, tail data transaction and its acknowledge, status write.
 
 Worst case: 1,024 two-slot channels (one unit, ``THRESH`` = 1 word) close a
-receive frame and end a transmit frame in the same 125 us. Each receive close
-costs at most 2 tail words + status + event = 4 beats; each transmit end a
-write-back and an event = 2 beats; the next descriptors were prefetched during
-the frame, so no fetch is on this path. 1,024 x 6 beats x 2 cycles = 12.3 k
-cycles = 154 us. Steady transmit refill and other receive data take about 10 %
-of the port meanwhile (170 us). Each status write and write-back waits for the
-answer of the beat before it (DMA engine, Hand-back writes): 2,048 x L = 51 us,
-and 13 us more where a write-back follows a read; each event's wait for its
-status acknowledge at the head of the fenced queue overlaps the next one's:
-**about 235 us** against 250 us. Receive headroom of such a channel
-after its request: 2 words = 500 us, so nothing overruns meanwhile. Wider
+receive frame and end a transmit frame in the same 125 us. The port: each
+receive close costs at most 2 tail words + status + event = 4 beats, each
+transmit end a write-back and an event = 2 beats; the next descriptors were
+prefetched during the frame. 1,024 x 6 beats x 2 cycles = 154 us, plus the
+hand-back writes' wait for the beat before them (2,048 x L = 51 us, up to 26 us
+more after reads) and the events' wait for their status acknowledge (up to
+26 us): the port alone bounds the bunch near 260 us if none of it overlaps.
+The limit met first is the service rate: the 4-entry service table at about 20
+cycles per service gives about 0.18 services per cycle, taken by the receive
+and transmit request FIFOs in turn. A close needs one receive service, since
+the tail words and the status word land together at the flag and a pass that
+the buffer's ``SIZE`` or the region's wrap cuts short is served again at once
+(a continuation, DMA engine) instead of queueing again: 1,024 services at
+about 0.09 per cycle, 140 us, while the port work above overlaps it.
+Measured: **147.9 us** worst over 9,216 frames of 20 ms with both directions
+at full line rate (``fullload_bunch32``, ``make fullload``), against 250 us.
+Receive headroom of such a channel after its request: 2 words = 500 us, so
+nothing overruns meanwhile. Wider
 channels have larger tails, but the sum of all tails is bounded by the
 thresholds, at most 2,048 words in total, which the figure already covers.
 
@@ -1231,7 +1251,7 @@ request FIFOs (rx, tx)      1,024  each channel at most once (``queued``)
 dma service table           4      one entry per transaction in flight
 wbm work queue              4      four transactions outstanding
 wbm fenced queue            8      status + event per frame end; completions wait when full
-event staging FIFO          16     bursts of 16 highways or frame ends; drops counted
+event staging FIFO          16     bursts of 16 highways or frame ends; its sources' drops counted
 command FIFO                8      slave stalls when full; only reset makes the executor wait
 ==========================  =====  ==============================================================
 

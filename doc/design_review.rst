@@ -176,9 +176,9 @@ T7     A slave that answers every beat after ERR feeds    H    ERR ends its beat
        stale answers into re-issued slots when the             other answers with CYC high; it ends the cycle
        master drops CYC at ERR                                 and re-issues only after ``BUS_TIMEOUT`` clocks
                                                                with no answer
-T8     Behind an interconnect that drops the cycle, a     H    not fixed: bounded window (``BUS_TIMEOUT`` plus    known issue
-       re-issued status write or write-back overwrites         the re-issued beats); listed in the known issues
-       a descriptor software already re-armed
+T8     Behind an interconnect that drops the cycle, a     H    fixed after this review: hand-back writes go only  ``rearm_wb_bus_abort``,
+       re-issued status write or write-back overwrites         with nothing older outstanding (fourth review),    ``rearm_status_bus_abort``
+       a descriptor software already re-armed                  so none is ever issued again
 T9     Receive prefetch not emptied at re-issue: another  H    prefetch emptied, pool reads in flight discarded,  ``bus_err_many``
        channel's words written with good status                stream restarted; assertion on beat addresses
 T10    Transmit response-buffer credit of abandoned       H    reservation returned at retire as planned minus    ``bus_err_many``
@@ -205,4 +205,65 @@ T18    Events written before the queue is set up (to      H    ``CTRL.EQ_EN``: w
        ``EQ_BASE`` = 0); an ``EQ_BASE`` write during an        ``EQ_LOST``, not written; ``EQ_BASE`` and
        event write skews ``EQ_PROD`` for good                  ``EQ_SIZE`` writes answer ERR while ``EQ_EN`` = 1
                                                                or a write is outstanding
+=====  =================================================  ===  =================================================  ======================
+
+Fourth review: interlock across highways, hand-back writes, counted drops
+-------------------------------------------------------------------------
+
+Three changes (a transmit request that meets its channel in flight from
+another highway goes on as unmapped; receive status writes and transmit
+write-backs issued only with nothing older outstanding; event sources that
+cannot wait count their drops in ``EQ_LOST``) went, as their plan paragraphs
+with the requirements and the architecture and register documents, to three
+reviewers who had no part in them. Their faults are merged below. "Not fixed"
+rows stand in ``known_issues.rst``.
+
+=====  =================================================  ===  =================================================  ======================
+#      Failing case                                       Sev  Fix, or reason for none                            Covered by
+=====  =================================================  ===  =================================================  ======================
+U1     1,024 closes in one 125 us: event writes and       H    master unchanged; the budget is rewritten around   ``fullload_bunch32``
+       hand-back writes alternate in the fenced queue,         the measured limit, the DMA's service rate, and a  (latency over 20 ms,
+       so each close pair exposes three acknowledge            receive pass cut short by the buffer or the        checked <= 250 us)
+       tails, not two: 260 us by the budget's own sums         region wrap is served again at once
+                                                               (continuation) instead of queueing a second time
+U2     Tokens of three channels interleaved with those    M    budget corrected: three waits, 954 ns against      none (no test makes
+       channels' requests in the 4-deep hold buffer            976 ns, margin 23 ns; no RTL change                the chain)
+       chain three interlock waits; the prefetch budget
+       counted one
+U3     A receive reset races its channel's status write   M    not fixed                                          none
+       queued behind a drain: written after the reset,
+       or cancelled into a hole counted in ``EQ_LOST``,
+       depending on bus timing
+U4     "13 us more where a write-back follows a read"     M    budget rewritten (U1)                              ``fullload_bunch32``
+       also applies to status writes after refill
+       reads: up to 26 us
+U5     A channel moved between highways in one            L    ``MAP_SWAP``: swap the old highway, wait for its   none
+       ``MAP_SWAP`` meets itself in flight and loses its       MAP_SWAPPED, then the new one
+       transmit frame
+U6     Wording: "up to L cycles" (3 at most); a read      L    reworded                                           -
+       cannot follow a hand-back write at once; a hole
+       may hold its event; "no beat offered" mid-burst
+U7     ``EQ_BUSY`` described as "a write outstanding":    H    the RTL already holds ``EQ_BUSY`` while any entry  ``evq_enable``
+       an event allocated but queued lets an                   is allocated and not acknowledged; the register
+       ``EQ_BASE`` rewrite skew ``EQ_PROD``                    text now says so
+U8     OVERFLOW write that gets ERR, or drops while an    M    not fixed                                          none
+       OVERFLOW is in flight: N counted once, twice or
+       as 1
+U9     A long master stall fills event staging; the       M    not fixed (the command FIFO holds 8)               none
+       command executor reserves event room, so ``CMD``
+       writes stall the slave for the stall's length
+U10    Two maps' swaps completing together count one      M    no fault: each direction's map is its own unit     map checker
+       drop                                                    with its own bit, and one swap completes per       (one swap per cycle)
+                                                               cycle in each (asserted)
+U11    An abort cancels a re-issued event write of a      M    no fault in the RTL (event writes are never        ``bus_err_many``
+       channel in error                                        cancelled); the text now says so
+U12    A dropped LOST or UNDERRUN leaves no per-channel   M    not fixed: software learns the count from          ``ev_blocked``
+       trace                                                   OVERFLOW and ``EQ_LOST`` only                      (accounting)
+U13    LOA 1 then LOA 0 collapsed in a pending flag:      M    not fixed                                          none
+       ``IRQ_STATUS.LOA`` never set for that loss
+U14    The drop counting had no test                      M    ``ev_blocked``: 3 ms stall, LOST and UNDERRUN       ``ev_blocked``
+                                                               accounted frame by frame against ``EQ_LOST`` and
+                                                               OVERFLOW
+U15    Wording of the drop rules (OVERFLOW set at every   L    reworded                                           -
+       drop; the staging FIFO itself never drops)
 =====  =================================================  ===  =================================================  ======================

@@ -34,14 +34,35 @@ Transmit commit at retire              an older transmit read's commit at retire
 Per-channel DMA command state          the DMA keeps each channel's pending command step and
                                        tag, and its bus-error flag, in flops (about 7 k more in
                                        line-card), where a RAM would serve
-Command executor timing                its update stage (about 20 logic levels, estimated) is
-                                       not yet timed in ``make synth``
-``mdh_dma.sv`` size                    947 lines, past the 600-line split guide
+``mdh_dma.sv`` size                    981 lines, past the 600-line split guide
 Clock stopped before its first word    a highway whose bit clock runs a few edges after reset and
                                        stops before its first receive word is neither down nor
                                        in CLK_LOSS (the watchdog is armed by the first word), so
                                        it gets no down-lane stream and stops on its channels
                                        wait for the clock. Found by reading; no test
+Receive reset, queued status write     a status write queued behind a drain when its channel's
+                                       receive reset arrives is written after the reset or
+                                       cancelled into an event hole (counted in ``EQ_LOST``),
+                                       depending on bus timing (design review U3). No test
+OVERFLOW count in flight               an OVERFLOW write that gets ERR, or drops while one is in
+                                       flight, can report N once, twice or as 1 (design review
+                                       U8). No test
+``CMD`` during a long master stall     the command executor reserves event room before it takes
+                                       an item, and the DMA's scheduler waits for its event
+                                       FIFO; in a master stall long enough to fill event staging
+                                       the command FIFO fills and ``CMD`` writes stall the slave
+                                       (design review U9)
+Dropped LOST or UNDERRUN               an event its source cannot keep is counted in ``EQ_LOST``
+                                       and OVERFLOW only; no per-channel trace (U12)
+LOA pair collapsed                     a loss and a regain of alignment that meet in the
+                                       highway's pending flag leave the regain only, so
+                                       ``IRQ_STATUS.LOA`` is not set for that loss (U13)
+Shared flop FIFO drop                  ``mdh_fifo`` refuses a push when full even if it pops in
+                                       the same cycle; for the LOST and UNDERRUN FIFOs such a
+                                       push is counted lost where it could have been kept
+Transmit prefetch, three waits         the worst chain (three channels' tokens between their own
+                                       requests in the hold buffer) leaves 23 ns of the prefetch
+                                       budget (design review U2); no test makes it
 Register bench, other seeds            seeds 19, 23, 33 (line-card 23, 33; minimal 19) report
                                        "RESULT 0 before its steps completed" (the bench credits a
                                        reset's step to a command the reset ended) and seed 9
@@ -56,23 +77,28 @@ Not built or not run yet
 =====================================  ==========================================================
 Item                                   State
 =====================================  ==========================================================
-80 MHz at the slow corner              missed by 0.66 ns before layout. ``make synth`` (minimal):
-                                       89.6 k cells, 1.86 mm2 of cells; after ``repair_design``
-                                       buffering, no wires: WNS -0.66 ns, TNS -2.06 ns, 6
-                                       endpoints, all the DMA's stage-3 state into its stage-4
-                                       work entry (needs that decision split over two stages).
-                                       Wire delay is not in the figure. Line-card not
-                                       synthesized to the end
+80 MHz at the slow corner              missed by 1.05 ns before layout. ``make synth`` (minimal):
+                                       89.7 k cells, 1.87 mm2 of cells; after ``repair_design``
+                                       buffering, no wires: WNS -1.05 ns, TNS -6.16 ns, 10
+                                       endpoints, all the DMA's stage-3 state (``s3_mir_q``)
+                                       into its stage-4 work entry (needs that decision split
+                                       over two stages); the command executor's worst slack is
+                                       +6.7 ns. The core-highway crossings are constrained and
+                                       met (34 paths core to highway, worst slack 11.50 ns; 91
+                                       highway to core, 9.56 ns). Wire delay is not in the
+                                       figure. Line-card not synthesized to the end
 Coverage, formal, mutants              not started (the next milestone)
 Layout (``make pnr``)                  not started
-Full-load window                       transmit starts at frame 4 and receive at frame 40, so both
-                                       directions carry full traffic together for about 14 of the
-                                       20 ms, frame ends bunch at the end of the window, and busy
-                                       is counted from the first CYC to the end of the program;
-                                       the requirement's load and window are not yet measured
-                                       as such
-32-octet-only load                     master busy 40.2 % (``fullload_bunch``): over 40 %, as the
-                                       budget predicts; not one of the requirement's targets
+Full-load window                       ``fullload`` and ``fullload_1024`` start transmit at frame 4
+                                       and receive at frame 40, so both directions are loaded
+                                       together for about 12 of the 20 ms; busy and latency are
+                                       also counted over that window (``busy_pct_window``,
+                                       ``make fullload``: 31.0 % and 38.9 %), not yet over 20 ms
+                                       of both directions loaded
+32-octet-only load                     master busy 51.5 % over the loaded window
+                                       (``fullload_bunch32``) and 52.0 % (``fullload_bunch``):
+                                       over 40 %, as the budget predicts; not one of the
+                                       requirement's targets
 Highway TxEnable = 0 variant           unit test exists, the regression runner cannot pass the
                                        parameter yet
 =====================================  ==========================================================

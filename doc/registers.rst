@@ -57,7 +57,8 @@ Offset   Name              Type  Fields
                                  ``EQ_LOST`` instead (reset 0)
 0x010    ``STATUS``        RO    [0] ``INIT_BUSY`` reset sweep running,
                                  [1] ``CMD_FULL`` command FIFO full,
-                                 [2] ``EQ_BUSY`` an event write is outstanding
+                                 [2] ``EQ_BUSY`` an event allocated and not yet
+                                 acknowledged (queued or on the bus)
 0x014    ``CMD``           WO    [2:0] ``OP`` (1 start, 2 stop, 3 abort, 4 reset,
                                  5 kick), [8] ``DIR`` (0 receive, 1 transmit),
                                  [25:16] ``CHAN``; another ``OP`` or a ``CHAN``
@@ -66,7 +67,11 @@ Offset   Name              Type  Fields
                                  1 requests a swap at that highway's next frame;
                                  a bit for a highway whose swap is pending merges
                                  with it; written during the copy it requests a
-                                 further swap at the next frame
+                                 further swap at the next frame; to move a
+                                 channel between highways, swap the old highway,
+                                 wait for its MAP_SWAPPED, then swap the new one
+                                 (in one write the moved channel may lose its
+                                 transmit frame in flight)
 0x01C    ``MAP_BUSY``      RO    [15:0] receive, [31:16] transmit: swap pending or
                                  shadow copy running
 0x020    ``HWY_STATUS``    RO    [15:0] ``ALIGNED``, [31:16] ``CLK_OK``

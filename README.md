@@ -57,27 +57,31 @@ Configurations are chosen by file list: `rtl/mdh_linecard.f`, `rtl/mdh_minimal.f
 
 ## Measured results
 
-Full load, line-card, 16 highways x 128 timeslots all carrying back-to-back frames
-for 20 ms of line time, host memory stalling each offered beat with probability
-0.5 and acknowledging 1 to 3 cycles later, 100 map changes during the run
-(`make fullload`; figures from `build/linecard/<case>/out/figures.txt` and the
-checker's latency over every received frame; `make fullload` took 183 s on
-this machine). The load and window still differ from the requirement's: see
-`doc/known_issues.rst`.
+Full load, line-card, 16 highways x 128 timeslots all carrying back-to-back frames,
+host memory stalling each offered beat with probability 0.5 and acknowledging
+1 to 3 cycles later, 100 map changes during the `fullload` runs (`make
+fullload`, 97 s on this machine; figures from `build/linecard/<case>/out/figures.txt`
+and the checker's `out/latency.txt`). Master busy is given over the whole run
+and over the loaded window, from the latest first frame to the earliest last
+frame of any channel in either direction (`busy_pct_window`); latency is the
+worst over every received frame, closing flag at the pin to the status write's
+acknowledge.
 
-| Case | Frames checked | Overrun / underrun / lost | Master busy | Worst closing flag to status | Limit |
+| Case | Frames checked (in window) | Overrun / underrun / lost | Master busy, run / window | Worst closing flag to status | Limit |
 |---|---|---|---|---|---|
-| `fullload`: 464 channels (2 to 32 slots), 32..1,500 octets | 729 rx latencies | 0 / 0 / 0 | 24.7 % | 6.4 us | < 40 %, <= 250 us |
-| `fullload_1024`: 1,024 channels of 2 slots | 1,185 rx latencies | 0 / 0 / 0 | 31.7 % | 40.1 us | < 40 %, <= 250 us |
-| `fullload_bunch`: 1,024 channels, 32-octet frames, closes bunched in one 125 us | 9,216 rx latencies | 0 / 0 / 0 | 40.2 % (not a target) | 222.8 us | <= 250 us |
-| `ref30`: the 30-channel reference case, both directions (`make sim`), one output file per channel and direction | 120 rx latencies | 0 / 0 / 0 | 1.1 % (stall ratio 0.50) | 4.6 us | - |
+| `fullload`: 464 channels (2 to 32 slots), 32..1,500 octets, window 5.1..17.5 ms | 729 (157) | 0 / 0 / 0 | 24.7 % / 31.0 % | 6.0 us | < 40 %, <= 250 us |
+| `fullload_1024`: 1,024 channels of 2 slots, window 5.2..17.5 ms | 1,185 (102) | 0 / 0 / 0 | 31.8 % / 38.9 % | 38.6 us | < 40 %, <= 250 us |
+| `fullload_bunch`: 1,024 channels, 32-octet frames, closes bunched in one 125 us | 9,216 (6,144) | 0 / 0 / 0 | 41.1 % / 52.0 % (not a target) | 165.0 us | <= 250 us |
+| `fullload_bunch32`: 1,024 channels, 30 + 2 octets both ways at full line rate, closes bunched, 20 ms | 9,216 (8,193) | 0 / 0 / 0 | 40.1 % / 51.5 % (not a target) | 147.9 us | <= 250 us |
+| `ref30`: the 30-channel reference case, both directions (`make sim`), one output file per channel and direction | 120 | 0 / 0 / 0 | 1.1 % (stall ratio 0.50) | 4.6 us | - |
 
 Each of these runs passes its check: every received ring and decoded transmit
 line matches the reference model frame for frame, every event matches, the
 checker checks overrun, underrun and lost = 0, busy < 40 % for the
 requirement's loads and latency <= 250 us, and the harness checks at every
 receive status write that all data words of its frame were acknowledged first.
-Unchanged channels lose no frame across the map changes.
+Unchanged channels lose no frame across the map changes. The loaded window of
+`fullload` and `fullload_1024` is about 12 of their 20 ms (`doc/known_issues.rst`).
 
 `make lint test elab` on a clean clone (`.ci/run`): 12.5 minutes on this
 8-core machine; 120 tests pass, no known failures
@@ -91,12 +95,20 @@ configurations, among them power-up with highway clocks starting before, at
 and after reset, a clock stopped under traffic, `rst_ni` pulsed in mid-traffic
 then a full bring-up, both bring-up orders, every ordered pair of commands,
 bus errors on data, descriptor, status and event writes (1,426 ERRs in
-`bus_err_many`, line-card) and the transmit line-down cases.
+`bus_err_many`, line-card), the transmit line-down cases, aborts landing at
+each request near a frame's end, starts on running channels, descriptors
+re-armed at once behind a bus abort, a host memory that fails any access to
+what software has taken back, DMA-status reads during long master stalls
+(bounded at 80 clocks), every `THRESH` against small regions, a 3 ms stall
+with every lost event accounted for, and a transmit channel mapped on every
+highway.
 
 Synthesis of the minimal configuration (`make synth`: Yosys onto IHP SG13G2
 with the SRAM macros, then OpenROAD `repair_design` buffering and STA at the
-slow corner, no placement), run on this release's RTL before its last two
-command-executor fixes: 89.6 k cells, 1.86 mm2 of cells, WNS -0.66 ns
-(TNS -2.06 ns) at 80 MHz on 6 endpoints, all the DMA's stage-3 state into its
-stage-4 work entry (`doc/known_issues.rst`); wire delay not included. Not run
+slow corner, no placement; `syn/mdh_top.sdc`: one clock per highway, every
+core-highway path bounded by `set_max_delay` of one core period): 89.7 k cells,
+1.87 mm2 of cells, WNS -1.05 ns (TNS -6.16 ns) at 80 MHz on 10 endpoints, all
+the DMA's stage-3 state into its stage-4 work entry (`doc/known_issues.rst`);
+the crossings are constrained and met (34 paths core to highway, worst slack
+11.50 ns; 91 highway to core, 9.56 ns); wire delay not included. Not run
 yet: line-card synthesis, coverage, formal, mutants, layout.
