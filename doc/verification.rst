@@ -972,9 +972,8 @@ It prints ``PASS tb_bfm_selftest``, or exits non-zero, and checks:
   the latency monitor measure it, and the host's bound of 10 flags it; a read
   of a word taken back is flagged, a read after it is given again is not.
 
-What has run: the self-test, and the harness in both configurations against a
-stub of ``mdh_top`` (idle; and with the transmit line echoing the receive line
-and a scripted master). Nothing has run against the RTL yet.
+The BFM self-test runs in ``make test`` (``selftest_bfm``), beside the model's
+(``selftest_model``).
 
 Tests
 -----
