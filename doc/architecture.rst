@@ -1001,8 +1001,9 @@ Registers and events (``mdh_regs``, ``mdh_evq``)
 
 Slave. Wishbone B4 pipelined, one request accepted per cycle when not stalled,
 responses in order. Latency from acceptance to ACK with the RAMs free: flop
-registers 1 clock, map windows 6, channel configuration writes 4 and reads 6,
-DMA windows 6 or 7 (three clocks after the DMA's grant). While an engine or the
+registers 1 clock, map windows 6, channel configuration writes 6 and reads 4
+(``RX_CFG``, ``RX_POOL``, ``TX_CFG``, ``TX_POOL``) or 6 (the ring words), DMA
+windows 6 (three clocks after the DMA's grant). While an engine or the
 copy engine uses a RAM port the slave accepts the access and holds its answer
 (a refused shadow write was answered 33 clocks after acceptance under
 traffic); it does not stall for it. No window waits for the master port;
