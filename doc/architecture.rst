@@ -1200,7 +1200,8 @@ over the window in which both directions are loaded (``make fullload``,
 ``busy_pct_window``): 31.0 % (464 channels) and 38.9 % (1,024 x 2), above the
 table's figures. A load of only 32-octet frames is not a target and exceeds
 40 %: 51.5 % over the loaded window with 1,024 x 2 channels, both directions at
-full line rate (``fullload_bunch32``), beyond the table's no-overlap 48.7 %. Status writes and write-backs wait
+full line rate (``fullload_bunch32``, ``make fullload``; its start under Closing
+flag to status write), beyond the table's no-overlap 48.7 %. Status writes and write-backs wait
 for the answer of the beat before them (DMA engine, Hand-back writes): 2 per
 frame pair, 920 k/s in the 32-octet rows, at most +2.3 % there, +1.2 % where
 the right-hand column assumed half of L hidden (the no-overlap column already
@@ -1230,7 +1231,12 @@ the buffer's ``SIZE`` or the region's wrap cuts short is served again at once
 (a continuation, DMA engine) instead of queueing again: 1,024 services at
 about 0.09 per cycle, 140 us, while the port work above overlaps it.
 Measured: **147.9 us** worst over 9,216 frames of 20 ms with both directions
-at full line rate (``fullload_bunch32``, ``make fullload``), against 250 us.
+at full line rate (``fullload_bunch32``, ``make fullload``), against 250 us,
+with this start: each channel's first receive frame opens in line frame 40 of
+its highway and its transmit start and kick are written at that frame's pulse,
+the 16 highways' pulses at random phases over 120 us. The worst is at the first
+closes; stuffing then moves the channels apart. A start that aligns the
+highways' pulses gives more (up to 196 us in runs not made by ``make fullload``).
 Receive headroom of such a channel after its request: 2 words = 500 us, so
 nothing overruns meanwhile. Wider
 channels have larger tails, but the sum of all tails is bounded by the

@@ -96,9 +96,10 @@ Full-load window                       ``fullload`` and ``fullload_1024`` start 
                                        ``make fullload``: 31.0 % and 38.9 %), not yet over 20 ms
                                        of both directions loaded
 32-octet-only load                     master busy 51.5 % over the loaded window
-                                       (``fullload_bunch32``) and 52.0 % (``fullload_bunch``):
-                                       over 40 %, as the budget predicts; not one of the
-                                       requirement's targets
+                                       (``fullload_bunch32``, ``make fullload``: channels
+                                       starting in frame 40 of highways at random phases) and
+                                       52.0 % (``fullload_bunch``): over 40 %, as the budget
+                                       predicts; not one of the requirement's targets
 Highway TxEnable = 0 variant           unit test exists, the regression runner cannot pass the
                                        parameter yet
 =====================================  ==========================================================

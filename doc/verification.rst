@@ -1143,12 +1143,15 @@ Test                        What it shows                                       
                             and the 1,024 x 2-slot map
 ``fullload_bunch``          1,024 two-slot channels closing and ending frames in the        worst latency
                             same 125 us; and the 32-octet-only load
-``fullload_bunch32``        1,024 channels of two adjacent slots, both directions started   worst latency
-                            together: 32-octet frames (30 + FCS-16, 2 % of octets 0x7E or
-                            0xFF) received and 30-octet frames sent back to back at full
-                            line rate, 20 ms; rings of 8 and the event queue (2^15) served
-                            by the host every 2,000 cycles, three transmit frames given at
-                            a time; busy and latency also over the loaded window
+``fullload_bunch32``        1,024 channels of two adjacent slots, each starting in line     worst latency
+                            frame 40 of its highway in both directions (the first receive
+                            frame opens there; transmit start and kick at its pulse), the
+                            highways' pulses at random phases over 120 us: 32-octet
+                            frames (30 + FCS-16, 2 % of octets 0x7E or 0xFF) received and
+                            30-octet frames sent back to back at full line rate, 20 ms;
+                            rings of 8 and the event queue (2^15) served by the host every
+                            2,000 cycles, three transmit frames given at a time; busy and
+                            latency also over the loaded window
 ==========================  ==============================================================  ============================
 
 Targets measured by ``fullload`` and quoted in the README: overrun, underrun and

@@ -72,7 +72,7 @@ acknowledge.
 | `fullload`: 464 channels (2 to 32 slots), 32..1,500 octets, window 5.1..17.5 ms | 729 (157) | 0 / 0 / 0 | 24.7 % / 31.0 % | 6.0 us | < 40 %, <= 250 us |
 | `fullload_1024`: 1,024 channels of 2 slots, window 5.2..17.5 ms | 1,185 (102) | 0 / 0 / 0 | 31.8 % / 38.9 % | 38.6 us | < 40 %, <= 250 us |
 | `fullload_bunch`: 1,024 channels, 32-octet frames, closes bunched in one 125 us | 9,216 (6,144) | 0 / 0 / 0 | 41.1 % / 52.0 % (not a target) | 165.0 us | <= 250 us |
-| `fullload_bunch32`: 1,024 channels, 30 + 2 octets both ways at full line rate, closes bunched, 20 ms | 9,216 (8,193) | 0 / 0 / 0 | 40.1 % / 51.5 % (not a target) | 147.9 us | <= 250 us |
+| `fullload_bunch32`: 1,024 channels, 30 + 2 octets both ways at full line rate, each channel from frame 40 of its highway (highways at random phases), closes bunched, 20 ms | 9,216 (8,193) | 0 / 0 / 0 | 40.1 % / 51.5 % (not a target) | 147.9 us | <= 250 us |
 | `ref30`: the 30-channel reference case, both directions (`make sim`), one output file per channel and direction | 120 | 0 / 0 / 0 | 1.1 % (stall ratio 0.50) | 4.6 us | - |
 
 Each of these runs passes its check: every received ring and decoded transmit
