@@ -376,8 +376,8 @@ never another channel.
 
 RAM port use. The map RAM is single-port: the engine read has priority (at
 most one per cycle, 20.5 % of cycles on average); software accesses and the
-copy engine take free cycles (the slave stalls meanwhile, at most 64 cycles
-behind a burst of unpacked words).
+copy engine take free cycles (the slave holds the answer meanwhile, at most 64
+cycles behind a burst of unpacked words; it does not stall).
 
 Receive engine (``mdh_rx_engine``)
 ----------------------------------
@@ -1235,8 +1235,10 @@ at full line rate (``fullload_bunch32``, ``make fullload``), against 250 us,
 with this start: each channel's first receive frame opens in line frame 40 of
 its highway and its transmit start and kick are written at that frame's pulse,
 the 16 highways' pulses at random phases over 120 us. The worst is at the first
-closes; stuffing then moves the channels apart. A start that aligns the
-highways' pulses gives more (up to 196 us in runs not made by ``make fullload``).
+closes; stuffing then moves the channels apart. Other starts give more, and no
+``make fullload`` run makes them: 169 to 196 us with the highways' pulses in
+phase, and up to 213 us (busy up to about 54 %) reported for every channel
+started in the same frame over 5 ms; still within 250 us.
 Receive headroom of such a channel after its request: 2 words = 500 us, so
 nothing overruns meanwhile. Wider
 channels have larger tails, but the sum of all tails is bounded by the
