@@ -1236,7 +1236,7 @@ with this start: each channel's first receive frame opens in line frame 40 of
 its highway and its transmit start and kick are written at that frame's pulse,
 the 16 highways' pulses at random phases over 120 us. The worst is at the first
 closes; stuffing then moves the channels apart. Other starts give more, and no
-``make fullload`` run makes them: 169 to 196 us with the highways' pulses in
+``make fullload`` run makes them: up to 196 us with the highways' pulses in
 phase, and up to 213 us (busy up to about 54 %) reported for every channel
 started in the same frame over 5 ms; still within 250 us.
 Receive headroom of such a channel after its request: 2 words = 500 us, so
