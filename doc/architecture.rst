@@ -376,8 +376,8 @@ never another channel.
 
 RAM port use. The map RAM is single-port: the engine read has priority (at
 most one per cycle, 20.5 % of cycles on average); software accesses and the
-copy engine take free cycles (the slave stalls meanwhile, at most 64 cycles
-behind a burst of unpacked words).
+copy engine take free cycles (the slave holds the answer meanwhile, at most 64
+cycles behind a burst of unpacked words; it does not stall).
 
 Receive engine (``mdh_rx_engine``)
 ----------------------------------
@@ -1001,8 +1001,9 @@ Registers and events (``mdh_regs``, ``mdh_evq``)
 
 Slave. Wishbone B4 pipelined, one request accepted per cycle when not stalled,
 responses in order. Latency from acceptance to ACK with the RAMs free: flop
-registers 1 clock, map windows 6, channel configuration writes 4 and reads 6,
-DMA windows 6 or 7 (three clocks after the DMA's grant). While an engine or the
+registers 1 clock, map windows 6, channel configuration writes 6 and reads 4
+(``RX_CFG``, ``RX_POOL``, ``TX_CFG``, ``TX_POOL``) or 6 (the ring words), DMA
+windows 6 (three clocks after the DMA's grant). While an engine or the
 copy engine uses a RAM port the slave accepts the access and holds its answer
 (a refused shadow write was answered 33 clocks after acceptance under
 traffic); it does not stall for it. No window waits for the master port;
@@ -1199,7 +1200,8 @@ over the window in which both directions are loaded (``make fullload``,
 ``busy_pct_window``): 31.0 % (464 channels) and 38.9 % (1,024 x 2), above the
 table's figures. A load of only 32-octet frames is not a target and exceeds
 40 %: 51.5 % over the loaded window with 1,024 x 2 channels, both directions at
-full line rate (``fullload_bunch32``), beyond the table's no-overlap 48.7 %. Status writes and write-backs wait
+full line rate (``fullload_bunch32``, ``make fullload``; its start under Closing
+flag to status write), beyond the table's no-overlap 48.7 %. Status writes and write-backs wait
 for the answer of the beat before them (DMA engine, Hand-back writes): 2 per
 frame pair, 920 k/s in the 32-octet rows, at most +2.3 % there, +1.2 % where
 the right-hand column assumed half of L hidden (the no-overlap column already
@@ -1229,7 +1231,14 @@ the buffer's ``SIZE`` or the region's wrap cuts short is served again at once
 (a continuation, DMA engine) instead of queueing again: 1,024 services at
 about 0.09 per cycle, 140 us, while the port work above overlaps it.
 Measured: **147.9 us** worst over 9,216 frames of 20 ms with both directions
-at full line rate (``fullload_bunch32``, ``make fullload``), against 250 us.
+at full line rate (``fullload_bunch32``, ``make fullload``), against 250 us,
+with this start: each channel's first receive frame opens in line frame 40 of
+its highway and its transmit start and kick are written at that frame's pulse,
+the 16 highways' pulses at random phases over 120 us. The worst is at the first
+closes; stuffing then moves the channels apart. Other starts give more, and no
+``make fullload`` run makes them: up to 196 us with the highways' pulses in
+phase, and up to 213 us (busy up to about 54 %) reported for every channel
+started in the same frame over 5 ms; still within 250 us.
 Receive headroom of such a channel after its request: 2 words = 500 us, so
 nothing overruns meanwhile. Wider
 channels have larger tails, but the sum of all tails is bounded by the
