@@ -759,7 +759,13 @@ sweep clears them.
 
 Thresholds. ``THRESH`` (words, default ``min(16, UNITS)``), in effect capped at
 half the region (2 * ``UNITS`` words), so that a request leaves the DMA room to
-answer whatever ``THRESH`` is set to. Receive: the engine
+answer whatever ``THRESH`` is set to. Receive keeps three words more: at a close
+the region holds up to ``THRESH`` - 1 words, the partial word and the status
+word, and the next frame's first word needs two (itself and one kept for its
+status), so the receive threshold in effect is at most the region's words minus
+three, 1 word when ``UNITS`` is 1 (half the region already meets it from 2
+units). Transmit needs no such margin: in a one-unit region the request at 2
+free words leaves 2 words to send, 500 us of a two-slot channel. Receive: the engine
 requests after every word it completes while the fill is at least ``THRESH``,
 and with every status word. Transmit: the engine requests after every word it
 consumes while the free space is at least ``THRESH``, and on every sent frame.

@@ -154,7 +154,8 @@ Offset   Name             Fields
 +0x04    ``RX_POOL``      [9:0] ``BASE`` unit, [20:10] ``UNITS`` 0..1,024 (0 = no
                           region: every frame is LOST), [26:22] ``THRESH`` words
                           1..16 (0 = min(16, ``UNITS``)); in effect at most
-                          half the region, 2 * ``UNITS`` words
+                          half the region, 2 * ``UNITS`` words, and on receive
+                          1 word when ``UNITS`` is 1
 +0x08    ``RX_RING``      [31:3] ring address (8-byte aligned)
 +0x0C    ``RX_RING_SZ``   [3:0] log2 of descriptors, 1..12
 +0x10    ``TX_CFG``       [0] ``FCS32``, [1] ``FRAME_EV``, [2] ``IDLE_ONES`` (0 flags,

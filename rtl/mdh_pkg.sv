@@ -246,12 +246,16 @@ package mdh_pkg;
   endfunction
 
   // Service threshold in words: THRESH (0 = min(16, UNITS)), capped at half the region so a
-  // request always leaves the DMA room to answer (registers.rst, THRESH).
-  function automatic logic [4:0] svc_thresh(logic [4:0] thresh, logic [UnitW:0] region_units);
+  // request always leaves the DMA room to answer (registers.rst, THRESH). Receive also keeps
+  // three words: at a close the region holds THRESH - 1 words, the partial word and the
+  // status, and the next frame's first word needs two more; so 1 word in a one-unit region.
+  function automatic logic [4:0] svc_thresh(logic [4:0] thresh, logic [UnitW:0] region_units,
+                                            logic rx);
     logic [4:0] t;
     t = (thresh != '0) ? thresh : ((region_units >= (UnitW + 1)'(16)) ? 5'd16 : 5'(region_units));
     if (region_units != '0 && region_units < (UnitW + 1)'(8) && t > {region_units[3:0], 1'b0})
       t = {region_units[3:0], 1'b0};
+    if (rx && region_units == (UnitW + 1)'(1)) t = 5'd1;
     return t;
   endfunction
 

@@ -34,7 +34,7 @@ module mdh_rx_frame
   logic [LenW-1:0] fcs_min;
 
   assign size_w = SizeW'({cfg_i.pool_units, 2'b00});
-  assign thresh_w = svc_thresh(cfg_i.thresh, cfg_i.pool_units);
+  assign thresh_w = svc_thresh(cfg_i.thresh, cfg_i.pool_units, 1'b1);
   assign max_len = (cfg_i.max_len != '0) ? cfg_i.max_len : '1;
   assign fcs_min = cfg_i.fcs32 ? LenW'(5) : LenW'(3);  // Words in use between the DMA's rp and a word pointer; the laps tell a full
   // region (equal indices, laps differ) from an empty one, so every word is usable.

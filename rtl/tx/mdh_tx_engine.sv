@@ -427,7 +427,7 @@ module mdh_tx_engine
         ? SizeW'(s9_wp) - SizeW'(s9_ctx.rp[RegionWordW+1:2])
         : SizeW'(s9_wp) + s9_size - SizeW'(s9_ctx.rp[RegionWordW+1:2]);
     s9_free = s9_size - used;
-    s9_thresh = svc_thresh(s9_cfg.thresh, s9_cfg.pool_units);
+    s9_thresh = svc_thresh(s9_cfg.thresh, s9_cfg.pool_units, 1'b0);
   end
   assign svc.req_valid = s9_live && ((s9_freed && s9_free >= SizeW'(s9_thresh)) || s9_sent
                                      || s9_done);
