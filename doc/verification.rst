@@ -1100,6 +1100,12 @@ Test                        What it shows                                       
 ``thresh_units4``           4, 5, 16; 2: 7, 8, 16; 4: 15, 16), two-slot channels, idle      underrun
                             bus, two frames each way (40 octets, minimal 60): every frame
                             exact, no OVERRUN or UNDERRUN
+``rx_thresh_unit1``         receive, ``UNITS`` 1 with ``THRESH`` 0, 1, 2, 3, 16, 2, 0, 5,   thresholds; no overrun or
+                            two-slot channels sharing a receive word, idle bus, rings of    lost frame
+                            16, back-to-back frames with one shared flag (minimal 24 of
+                            30..70 octets, line-card 8 of 20..44): every frame exact
+``tx_thresh_unit1``         the same on transmit, ``MIN_FLAGS`` 1: every frame exact on     thresholds; no underrun
+                            the line, no UNDERRUN
 ``tx_spread`` (line-card)   an idle transmit channel also mapped on slot 2 of the other 15  a map fault stalls no other
                             highways (one clock and phase, one ``MAP_SWAP``), four-slot     channel
                             channels on slots 4..127 of every highway both ways, stall
