@@ -190,9 +190,11 @@ Rules for integrators: assert ``rst_ni`` at power-up for at least two core
 clocks with ``clk_i`` running. Highway clocks may start before, during or
 after reset, and may stop and return at any time. A highway whose clock never
 starts reads ``CLK_OK`` = 0, raises no CLK_LOSS, and its channels behave as on
-a highway that is not aligned (the down-lane stream below). After a stopped
-clock returns, one transmit byte prefetched before the stop may go out in the
-first two bit times; the highway is in HUNT then.
+a highway that is not aligned (the down-lane stream below). One whose clock
+runs long enough to bring the lane up and stops before its first word raises
+CLK_LOSS after ``ClkLossCycles`` like any stopped clock (Highway interface,
+Receive). After a stopped clock returns, one transmit byte prefetched before
+the stop may go out in the first two bit times; the highway is in HUNT then.
 
 Down-lane stream. While a lane is down (``lane_up`` = 0) or in CLK_LOSS, the
 core side of the lane generates its stream itself at the configuration's
@@ -282,13 +284,18 @@ pipeline forwards at every distance. While not ALIGNED the shifter keeps the
 flywheel running and substitutes 0xFF for every byte: each channel on the
 highway then sees seven ones, aborts its frame in flight (reported with ABORT)
 and hunts; words keep flowing, so receive swaps still happen. If the bit clock
-stops, nothing arrives; the core's per-highway watchdog (armed by the
-highway's first word after reset, so a framer that starts late or a highway left
-unclocked only reads ``CLK_OK`` = 0; then no word for
-``ClkLossCycles``: 2,048 cycles = 25.6 us in line-card, 8,192 = 102 us in
-minimal, more than four word times in each) raises CLK_LOSS once (the highway counts as not aligned from then on, so LOA
-with ``INFO`` = 1 is posted too) and drives force-hunt, so when the clock returns the highway starts in HUNT and its first
+stops, nothing arrives; the core's per-highway watchdog (armed when ``lane_up``
+rises, that is once the bit clock has run: a highway left unclocked stays down;
+a framer that starts late sends its first word within two word times of
+``lane_up``, well inside the limit) counts core cycles without a word, and
+after ``ClkLossCycles`` (2,048 cycles = 25.6 us in line-card, 8,192 = 102 us in
+minimal, more than four word times in each) raises CLK_LOSS once and drives
+force-hunt, so when the clock returns the highway starts in HUNT and its first
 words are 0xFF, which aborts the frames left open; the first word clears
+CLK_LOSS. The highway counts as not aligned during CLK_LOSS: if it was ALIGNED,
+LOA with ``INFO`` = 1 is posted too; CLK_LOSS on a highway in HUNT or CONFIRM
+(also one never aligned since reset) is no loss of alignment, so it posts
+CLK_LOSS only. ``CLK_OK`` is 1 once a word has arrived since reset, outside
 CLK_LOSS. Meanwhile the down-lane stream (Clocks, resets and crossings) feeds
 the engines, so frames open on that highway close and swaps complete.
 

@@ -74,7 +74,8 @@ Offset   Name              Type  Fields
                                  transmit frame in flight)
 0x01C    ``MAP_BUSY``      RO    [15:0] receive, [31:16] transmit: swap pending or
                                  shadow copy running
-0x020    ``HWY_STATUS``    RO    [15:0] ``ALIGNED``, [31:16] ``CLK_OK``
+0x020    ``HWY_STATUS``    RO    [15:0] ``ALIGNED``, [31:16] ``CLK_OK`` (a word
+                                 received since reset, no CLK_LOSS)
 0x024    ``HWY_ERR``       W1C   [15:0] ``FP_ERR`` a bad frame (pulse missing or
                                  misplaced) in CONFIRM or ALIGNED; none in HUNT,
                                  [31:16] ``TXF_UFL`` transmit FIFO
@@ -282,9 +283,10 @@ Type   Name              ``INFO``
                          (at once) (``architecture.rst``,
                          Registers and events)
 7      ``MAP_SWAPPED``   0; ``CHAN`` = highway, ``DIR`` = map direction
-8      ``LOA``           [0] 1 alignment lost (three bad frames, or CLK_LOSS), 0 alignment
-                         gained (also the first alignment after reset)
-9      ``CLK_LOSS``      [0] 1 no words for 25.6 us (minimal 102 us), 0 words again
+8      ``LOA``           [0] 1 alignment lost (three bad frames, or CLK_LOSS while
+                         ALIGNED), 0 alignment gained (also the first alignment after reset)
+9      ``CLK_LOSS``      [0] 1 no words for 25.6 us (minimal 102 us), counted from the
+                         first bit clocks after reset or the last word; 0 words again
 10     ``TXF_UFL``       0; transmit FIFO underflow on highway ``CHAN``
 11     ``OVERFLOW``      number of events not written (saturating at 65,535): queue
                          full, ``CTRL.EQ_EN`` = 0, write ERR, or dropped by its

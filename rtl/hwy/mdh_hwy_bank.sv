@@ -107,14 +107,16 @@ module mdh_hwy_bank
   ////// CLK_LOSS watchdogs //////
   // A stopped bit clock delivers no words; CLK_LOSS forces HUNT and ends only with
   // a word sent while not ALIGNED, so the lane has seen the force-hunt by then.
-  // The watchdog runs only once a highway has delivered a word: a highway whose
-  // framer has not started yet reads CLK_OK = 0 but raises no CLK_LOSS. It sees
-  // the lane's own words only, never the injected ones.
+  // The watchdog is armed when the lane comes up (its bit clock has run): a clock
+  // that never starts leaves the lane down, one that runs a few edges and stops
+  // raises CLK_LOSS, and a late framer's first word comes within two word times
+  // of lane_up, well inside ClkLossCycles. It sees the lane's own words only,
+  // never the injected ones. CLK_OK needs a word since reset.
   logic [H-1:0][WdW-1:0] wd_q;
   logic [H-1:0] loss_set, loss_clr, aligned_d, seen_q;
 
   for (genvar h = 0; h < H; h++) begin : gen_wd
-    assign loss_set[h] = seen_q[h] && !clk_loss_q[h] && !lane_rx_valid[h] && (wd_q[h] == WdLast);
+    assign loss_set[h] = lane_up[h] && !clk_loss_q[h] && !lane_rx_valid[h] && (wd_q[h] == WdLast);
     assign loss_clr[h] = clk_loss_q[h] && lane_rx_valid[h] && !lane_rx_data[h].aligned;
 
     always_ff @(posedge clk_i) begin
@@ -124,7 +126,7 @@ module mdh_hwy_bank
         seen_q[h]     <= 1'b0;
       end else begin
         if (lane_rx_valid[h]) seen_q[h] <= 1'b1;
-        if (lane_rx_valid[h]) begin
+        if (lane_rx_valid[h] || !lane_up[h]) begin
           wd_q[h] <= '0;
         end else if (wd_q[h] != WdLast) begin
           wd_q[h] <= wd_q[h] + WdW'(1);
@@ -149,6 +151,8 @@ module mdh_hwy_bank
     end
   end
 
+  // CLK_LOSS on a highway not ALIGNED (HUNT, CONFIRM, never aligned) is no loss of
+  // alignment: no LOA event, no IRQ_STATUS.LOA.
   assign aligned_o = aligned_q;
   assign clk_ok_o  = seen_q & ~clk_loss_q;
 

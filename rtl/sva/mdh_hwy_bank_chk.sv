@@ -1,7 +1,8 @@
 // Checker bound to mdh_hwy_bank: event stream rules, every event sent, pending or
 // reported lost (ev_* per type LOA, CLK_LOSS, TXF_UFL and highway), status pulses
-// one cycle wide; per highway, the streams to the engines hold, fill and real
-// requests never mix, and bytes go out for real requests only.
+// one cycle wide, CLK_LOSS exactly after ClkLossCycles of a lane up without words;
+// per highway, the streams to the engines hold, fill and real requests never mix,
+// and bytes go out for real requests only.
 module mdh_hwy_bank_chk
   import mdh_pkg::*;
 #(
@@ -66,6 +67,34 @@ module mdh_hwy_bank_chk
     a_ufl_pulse :
     assert property (@(posedge clk_i) disable iff (!rst_ni) txf_ufl_i[h] |=> !txf_ufl_i[h])
     else $error("txf_ufl pulse longer than one cycle");
+  end
+
+  ////// CLK_LOSS watchdog: armed from lane_up, each lane word restarts it //////
+  localparam int unsigned QuietW = $clog2(mdh_cfg_pkg::ClkLossCycles + 1);
+  localparam logic [QuietW-1:0] QuietMax = QuietW'(mdh_cfg_pkg::ClkLossCycles);
+  logic [H-1:0][QuietW-1:0] quiet_q;  // cycles of a lane up without a word, saturating
+
+  for (genvar h = 0; h < H; h++) begin : gen_wd
+    always_ff @(posedge clk_i) begin
+      if (!rst_ni || !lane_up_i[h] || lane_rx_valid_i[h]) begin
+        quiet_q[h] <= '0;
+      end else if (quiet_q[h] != QuietMax) begin
+        quiet_q[h] <= quiet_q[h] + QuietW'(1);
+      end
+    end
+
+    a_clk_loss_due :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        (quiet_q[h] == QuietMax) |-> clk_loss_i[h])
+    else $error("hwy %0d: lane up without a word for ClkLossCycles and no CLK_LOSS", h);
+    a_clk_loss_cause :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) $rose(
+        clk_loss_i[h]
+    ) |-> quiet_q[h] == QuietMax)
+    else $error("hwy %0d: CLK_LOSS raised before ClkLossCycles without a word", h);
+    a_clk_loss_lane_up :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !lane_up_i[h] |-> !clk_loss_i[h])
+    else $error("hwy %0d: CLK_LOSS on a lane that never came up", h);
   end
 
   a_tick_gap :
