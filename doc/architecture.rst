@@ -295,9 +295,10 @@ words are 0xFF, which aborts the frames left open; the first word clears
 CLK_LOSS. The highway counts as not aligned during CLK_LOSS: if it was ALIGNED,
 LOA with ``INFO`` = 1 is posted too; CLK_LOSS on a highway in HUNT or CONFIRM
 (also one never aligned since reset) is no loss of alignment, so it posts
-CLK_LOSS only. ``CLK_OK`` is 1 once a word has arrived since reset, outside
-CLK_LOSS. Meanwhile the down-lane stream (Clocks, resets and crossings) feeds
-the engines, so frames open on that highway close and swaps complete.
+CLK_LOSS only and leaves ``IRQ_STATUS.LOA`` alone. ``CLK_OK`` is 1 once a word
+has arrived since reset, outside CLK_LOSS. Meanwhile the down-lane stream
+(Clocks, resets and crossings) feeds the engines, so frames open on that
+highway close and swaps complete.
 
 Transmit. At bit 0 of timeslot s the highway pushes a request ``{slot = s+1
 mod NumSlots, frame_start = (s+1 == 0)}`` into the request FIFO and, at the
@@ -1123,7 +1124,11 @@ EQ_CONS >= COAL_COUNT``, or while the queue is not empty and the coalescing
 timer has reached ``COAL_TIME`` microseconds (a 1 us tick from a prescaler of
 80). The timer runs while ``EQ_PROD != EQ_CONS`` and restarts when software
 writes ``EQ_CONS``. So no event is left unsignalled by an acknowledge race.
-``OVERFLOW``, ``BUS_ERR`` and ``LOA`` are sticky (W1C) and immediate.
+``OVERFLOW``, ``BUS_ERR`` and ``LOA`` are sticky (W1C) and immediate. ``LOA``
+is set the cycle after ALIGNED falls on any highway (a loss pulse from the
+highway bank), not by the LOA event, so a loss whose event is dropped in its
+pending flag (a regain before the event is sent leaves the flag at INFO 0,
+the loss counted in ``EQ_LOST``) still sets it.
 
 Budgets
 -------

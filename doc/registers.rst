@@ -95,8 +95,10 @@ Offset   Name              Type  Fields
 0x044    ``IRQ_STATUS``    W1C   [0] ``EV`` coalesced events (a level, read-only:
                                  see below), [1] ``OVERFLOW``, [2] ``BUS_ERR``,
                                  [3] ``LOA`` (sticky, write 1 to clear; set at
-                                 each loss of alignment, an LOA event with
-                                 ``INFO`` 1, not when alignment is gained); ``BUS_ERR``
+                                 each loss of alignment, whether or not its LOA
+                                 event with ``INFO`` 1 is kept, not when
+                                 alignment is gained, nor at a CLK_LOSS of a
+                                 highway not ALIGNED); ``BUS_ERR``
                                  is set by an event-queue write that got ERR (a
                                  data, descriptor, status or write-back ERR is
                                  reported by its channel's BUS_ERR event and

@@ -22,7 +22,8 @@ module mdh_hwy_bank
   output logic             [  mdh_cfg_pkg::NumHighways-1:0] aligned_o,
   output logic             [  mdh_cfg_pkg::NumHighways-1:0] clk_ok_o,
   output logic             [  mdh_cfg_pkg::NumHighways-1:0] fp_err_o,
-  output logic             [  mdh_cfg_pkg::NumHighways-1:0] txf_ufl_o
+  output logic             [  mdh_cfg_pkg::NumHighways-1:0] txf_ufl_o,
+  output logic             [  mdh_cfg_pkg::NumHighways-1:0] align_loss_o   // pulse: ALIGNED fell
 );
   localparam int unsigned H = mdh_cfg_pkg::NumHighways;
   localparam int unsigned WdW = $clog2(mdh_cfg_pkg::ClkLossCycles);
@@ -153,8 +154,10 @@ module mdh_hwy_bank
 
   // CLK_LOSS on a highway not ALIGNED (HUNT, CONFIRM, never aligned) is no loss of
   // alignment: no LOA event, no IRQ_STATUS.LOA.
-  assign aligned_o = aligned_q;
-  assign clk_ok_o  = seen_q & ~clk_loss_q;
+  assign aligned_o    = aligned_q;
+  assign clk_ok_o     = seen_q & ~clk_loss_q;
+  // To IRQ_STATUS.LOA directly, since the loss's event may be collapsed in its flag.
+  assign align_loss_o = aligned_q & ~aligned_d;
 
   ////// Events: one pending flag per highway and type, drained one per cycle //////
   logic [H-1:0] loa_new, clk_new, ufl_new;
@@ -210,7 +213,8 @@ module mdh_hwy_bank
   end
 
   // A new event on a flag still pending is dropped (the flag keeps the newest state)
-  // and counted in EQ_LOST: holding it would need a queue per highway. One bit per
+  // and counted in EQ_LOST: holding it would need a queue per highway. A loss of
+  // alignment collapsed so still sets IRQ_STATUS.LOA (align_loss_o). One bit per
   // highway: LOA, then CLK_LOSS, then TXF_UFL.
   assign ev_lost_o = {
     ufl_new & ufl_pend_q & ~ufl_take,

@@ -9,7 +9,8 @@ module mdh_evq
 ) (
   input  logic                             clk_i,
   input  logic                             rst_ni,
-  input  logic               [NumLost-1:0] lost_i,     // one bit per event a source could not keep
+  input  logic               [NumLost-1:0] lost_i,        // a strobe per event a source dropped
+  input  logic                             align_loss_i,  // pulse: a highway lost alignment
          mdh_stream_if.snk                 ev_hwy,
          mdh_stream_if.snk                 ev_rx_map,
          mdh_stream_if.snk                 ev_tx_map,
@@ -229,9 +230,7 @@ module mdh_evq
   logic ovf_q, bus_err_q, loa_q, ev_level, irq_q;
   logic [PrescW-1:0] presc_q;
   logic [15:0] timer_q, pending, count_thr;
-  logic loa_in;
 
-  assign loa_in = st_push && (st_in.ev_type == EvLoa) && st_in.info[0];
   assign pending = prod_q - regs.eq_cons;
   assign count_thr = (regs.coal_count == '0) ? 16'd1 : regs.coal_count;
   assign ev_level = (pending >= count_thr)
@@ -249,7 +248,8 @@ module mdh_evq
       // Sticky: a new cause wins over a clear in the same cycle.
       ovf_q     <= (ovf_q && !regs.irq_w1c[1]) || ev_drop || src_lost;
       bus_err_q <= (bus_err_q && !regs.irq_w1c[2]) || (done && ev_wr.done_err);
-      loa_q     <= (loa_q && !regs.irq_w1c[3]) || loa_in;
+      // LOA from the highway bank's loss pulse, not the event: its event may be dropped.
+      loa_q     <= (loa_q && !regs.irq_w1c[3]) || align_loss_i;
       // The timer measures from the first unacknowledged event; writing EQ_CONS restarts it.
       if (cfg_wr || regs.eq_cons_wr || (pending == '0)) begin
         presc_q <= '0;

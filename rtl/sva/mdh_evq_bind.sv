@@ -9,6 +9,9 @@ bind mdh_evq mdh_evq_chk #(
   .lost_pend(lost_pend_q),
   .eq_lost(lost_q),
   .irq_ovf(ovf_q),
+  .align_loss(align_loss_i),
+  .irq_loa(loa_q),
+  .irq_loa_w1c(regs.irq_w1c[3]),
   .src_valid(src_valid),
   .src_ready({
     ev_cmd.ready,

@@ -1,6 +1,7 @@
 // Checker bound to mdh_evq: source and fenced-write handshakes, answers only for
 // outstanding writes, the producer never passing the consumer, EQ_EN / EQ_BUSY,
-// and events lost at the sources counted. Simulation only.
+// events lost at the sources counted, and IRQ_STATUS.LOA set exactly at losses of
+// alignment. Simulation only.
 module mdh_evq_chk
   import mdh_pkg::*;
 #(
@@ -13,6 +14,9 @@ module mdh_evq_chk
   input logic                 lost_pend,
   input logic   [       15:0] eq_lost,
   input logic                 irq_ovf,
+  input logic                 align_loss,
+  input logic                 irq_loa,
+  input logic                 irq_loa_w1c,
   input logic   [ NumSrc-1:0] src_valid,
   input logic   [ NumSrc-1:0] src_ready,
   input event_t [ NumSrc-1:0] src_data,
@@ -70,6 +74,19 @@ module mdh_evq_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       lost_i != '0 |=> ##1 lost_pend && irq_ovf && (eq_lost != '0))
   else $error("an event lost at a source was not counted");
+  // IRQ_STATUS.LOA follows the highway bank's loss pulse, whether or not its event
+  // survives the pending flag, and nothing else sets it.
+  a_loa_set :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) align_loss |=> irq_loa)
+  else $error("a loss of alignment did not set IRQ_STATUS.LOA");
+  a_loa_cause :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !irq_loa ##1 irq_loa |-> $past(
+      align_loss
+  ))
+  else $error("IRQ_STATUS.LOA set without a loss of alignment");
+  a_loa_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) irq_loa && !irq_loa_w1c |=> irq_loa)
+  else $error("IRQ_STATUS.LOA cleared without a write of 1");
   a_no_pass_consumer :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       alloc && !cfg_wr |-> {1'b0, used} < qsize);

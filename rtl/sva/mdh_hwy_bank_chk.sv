@@ -1,8 +1,9 @@
 // Checker bound to mdh_hwy_bank: event stream rules, every event sent, pending or
 // reported lost (ev_* per type LOA, CLK_LOSS, TXF_UFL and highway), status pulses
-// one cycle wide, CLK_LOSS exactly after ClkLossCycles of a lane up without words;
-// per highway, the streams to the engines hold, fill and real requests never mix,
-// and bytes go out for real requests only.
+// one cycle wide, the alignment-loss pulse at each fall of ALIGNED, CLK_LOSS exactly
+// after ClkLossCycles of a lane up without words; per highway, the streams to the
+// engines hold, fill and real requests never mix, and bytes go out for real
+// requests only.
 module mdh_hwy_bank_chk
   import mdh_pkg::*;
 #(
@@ -19,6 +20,8 @@ module mdh_hwy_bank_chk
   input logic     [  2:0][H-1:0] ev_lost_i,
   input logic     [H-1:0]        fp_err_i,
   input logic     [H-1:0]        txf_ufl_i,
+  input logic     [H-1:0]        aligned_i,
+  input logic     [H-1:0]        align_loss_i,
   input logic                    tick_i,
   input logic     [H-1:0]        lane_up_i,
   input logic     [H-1:0]        clk_loss_i,
@@ -67,6 +70,18 @@ module mdh_hwy_bank_chk
     a_ufl_pulse :
     assert property (@(posedge clk_i) disable iff (!rst_ni) txf_ufl_i[h] |=> !txf_ufl_i[h])
     else $error("txf_ufl pulse longer than one cycle");
+    // IRQ_STATUS.LOA hangs on this pulse, not on the LOA event that may collapse.
+    a_align_loss_fell :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        align_loss_i[h] |-> aligned_i[h] ##1 !aligned_i[h])
+    else $error("hwy %0d: alignment-loss pulse without ALIGNED falling", h);
+    a_align_fell_loss :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) $fell(
+        aligned_i[h]
+    ) |-> $past(
+        align_loss_i[h]
+    ))
+    else $error("hwy %0d: ALIGNED fell without the alignment-loss pulse", h);
   end
 
   ////// CLK_LOSS watchdog: armed from lane_up, each lane word restarts it //////

@@ -39,6 +39,8 @@ module mdh_hwy_bind;
     .ev_lost_i       (ev_lost_o),
     .fp_err_i        (fp_err_o),
     .txf_ufl_i       (txf_ufl_o),
+    .aligned_i       (aligned_q),
+    .align_loss_i    (align_loss_o),
     .tick_i          (slot_tick),
     .lane_up_i       (lane_up),
     .clk_loss_i      (clk_loss_q),

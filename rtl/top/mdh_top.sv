@@ -90,7 +90,8 @@ module mdh_top
   logic enable;
   logic [H-1:0] rx_swap_req, tx_swap_req;
   logic [H-1:0] rx_map_busy, tx_map_busy;
-  logic [H-1:0] hwy_aligned, hwy_clk_ok, hwy_fp_err, hwy_txf_ufl;
+  logic [H-1:0] hwy_aligned, hwy_clk_ok, hwy_fp_err, hwy_txf_ufl, hwy_align_loss;
+  logic align_loss;
   logic init_done_rx_map, init_done_tx_map, init_done_rx, init_done_tx;
   logic init_done_buf, init_done_dma;
   logic init_done;
@@ -116,8 +117,11 @@ module mdh_top
     .aligned_o   (hwy_aligned),
     .clk_ok_o    (hwy_clk_ok),
     .fp_err_o    (hwy_fp_err),
-    .txf_ufl_o   (hwy_txf_ufl)
+    .txf_ufl_o   (hwy_txf_ufl),
+    .align_loss_o(hwy_align_loss)
   );
+
+  assign align_loss = |hwy_align_loss;
 
   ////// Timeslot maps //////
   mdh_tsmap #(
@@ -284,17 +288,18 @@ module mdh_top
     .NumLost($bits(ev_lost))
   ) u_evq (
     .clk_i,
-    .rst_ni   (rst_n),
-    .lost_i   (ev_lost),
-    .ev_hwy   (ev_hwy),
-    .ev_rx_map(ev_rx_map),
-    .ev_tx_map(ev_tx_map),
-    .ev_rx    (ev_rx),
-    .ev_tx    (ev_tx),
-    .ev_dma   (ev_dma),
-    .ev_cmd   (ev_cmd),
-    .ev_wr    (ev_wr),
-    .regs     (evq_regs),
+    .rst_ni      (rst_n),
+    .lost_i      (ev_lost),
+    .align_loss_i(align_loss),
+    .ev_hwy      (ev_hwy),
+    .ev_rx_map   (ev_rx_map),
+    .ev_tx_map   (ev_tx_map),
+    .ev_rx       (ev_rx),
+    .ev_tx       (ev_tx),
+    .ev_dma      (ev_dma),
+    .ev_cmd      (ev_cmd),
+    .ev_wr       (ev_wr),
+    .regs        (evq_regs),
     .irq_o
   );
 endmodule

@@ -30,7 +30,8 @@ module mdh_hwy_bank_lint_top
   output logic     [  H-1:0]      aligned_o,
   output logic     [  H-1:0]      clk_ok_o,
   output logic     [  H-1:0]      fp_err_o,
-  output logic     [  H-1:0]      txf_ufl_o
+  output logic     [  H-1:0]      txf_ufl_o,
+  output logic     [  H-1:0]      align_loss_o
 );
   mdh_hwy_rx_if rx ();
   mdh_hwy_tx_if tx ();
@@ -67,6 +68,7 @@ module mdh_hwy_bank_lint_top
     .aligned_o,
     .clk_ok_o,
     .fp_err_o,
-    .txf_ufl_o
+    .txf_ufl_o,
+    .align_loss_o
   );
 endmodule

@@ -16,7 +16,7 @@ module tb_mdh_hwy
   logic enable;
   always #6.25 clk = !clk;
 
-  logic [H-1:0] hw_clk, hw_fp, hw_rxd, hw_txd, aligned, clk_ok, fp_err, txf_ufl;
+  logic [H-1:0] hw_clk, hw_fp, hw_rxd, hw_txd, aligned, clk_ok, fp_err, txf_ufl, align_loss;
   logic [H-1:0] rx_dc, framer_done;
   int fr_errors[H], fr_data[H], fr_ones[H];
   mdh_hwy_rx_if rx ();
@@ -48,7 +48,8 @@ module tb_mdh_hwy
     .aligned_o   (aligned),
     .clk_ok_o    (clk_ok),
     .fp_err_o    (fp_err),
-    .txf_ufl_o   (txf_ufl)
+    .txf_ufl_o   (txf_ufl),
+    .align_loss_o(align_loss)
   );
 
   // Framers: nominal rate within +-100 ppm, phases spread over the frame.
@@ -82,7 +83,7 @@ module tb_mdh_hwy
 
   int unsigned seed, errors;
   longint cycle;
-  int words_al[H], words_ff[H], reqs[H], fills[H], fp_errs[H], ufls[H], ufl_evs[H];
+  int words_al[H], words_ff[H], reqs[H], fills[H], fp_errs[H], ufls[H], ufl_evs[H], losses[H];
   int loa_evs[H][$], clk_evs[H][$];
   logic run_ok[H], have_tag[H], clk_ok_prev[H];
   logic [GroupW-1:0] last_group[H];
@@ -176,6 +177,7 @@ module tb_mdh_hwy
         clk_ok_prev[h] = clk_ok[h];
         if (fp_err[h]) fp_errs[h]++;
         if (txf_ufl[h]) ufls[h]++;
+        if (align_loss[h]) losses[h]++;
       end
 
       // Events.
@@ -231,6 +233,7 @@ module tb_mdh_hwy
     enable = 1'b1;
     for (int h = 0; h < H; h++) begin
       {words_al[h], words_ff[h], reqs[h], fills[h], fp_errs[h], ufls[h], ufl_evs[h]} = '0;
+      losses[h] = 0;
       run_ok[h] = 1'b0;
       have_tag[h] = 1'b0;
       clk_ok_prev[h] = 1'b1;
@@ -244,6 +247,7 @@ module tb_mdh_hwy
 
     for (int h = 0; h < H; h++) begin
       string loa_exp, clk_exp;
+      int loss_exp;
       loa_exp = (h % 2 == 1) ? "0101010" : "01010";
       clk_exp = (h % 2 == 1) ? "10" : "";
       errors += fr_errors[h];
@@ -251,6 +255,11 @@ module tb_mdh_hwy
         fail($sformatf("hwy %0d LOA events %s, expected %s", h, seq(loa_evs[h]), loa_exp));
       if (seq(clk_evs[h]) != clk_exp)
         fail($sformatf("hwy %0d CLK_LOSS events %s, expected %s", h, seq(clk_evs[h]), clk_exp));
+      // One alignment-loss pulse (IRQ_STATUS.LOA) per LOA 1 expected.
+      loss_exp = 0;
+      foreach (loa_exp[i]) loss_exp += int'(loa_exp[i] == "1");
+      if (losses[h] != loss_exp)
+        fail($sformatf("hwy %0d %0d alignment-loss pulses, expected %0d", h, losses[h], loss_exp));
       if (ufls[h] != int'(!TxOff) || ufl_evs[h] != int'(!TxOff))
         fail($sformatf(
              "hwy %0d %0d TXF_UFL pulses, %0d events, expected %0d", h, ufls[h], ufl_evs[h], !TxOff

@@ -109,6 +109,7 @@ module mdh_regs_lint_top
   input logic [mdh_cfg_pkg::NumHighways-1:0] clk_ok_i,
   input logic [mdh_cfg_pkg::NumHighways-1:0] fp_err_i,
   input logic [mdh_cfg_pkg::NumHighways-1:0] txf_ufl_i,
+  input logic align_loss_i,
   input logic init_done_i,
   output logic [15:0] bus_timeout_o
 );
@@ -265,6 +266,7 @@ module mdh_regs_lint_top
     .clk_i,
     .rst_ni,
     .lost_i(1'b0),
+    .align_loss_i,
     .ev_hwy(ev_hwy),
     .ev_rx_map(ev_rx_map),
     .ev_tx_map(ev_tx_map),

@@ -28,6 +28,7 @@ module tb_mdh_regs;
   logic [H-1:0] rx_map_busy = '0, tx_map_busy = '0, aligned = '0, clk_ok = '0;
   logic [H-1:0] fp_err = '0, txf_ufl = '0;
   logic init_done = 1'b0;
+  logic align_loss = 1'b0;  // the highway bank's loss pulse, driven by test_loa
 
   mdh_regbus_if rx_map_bus ();
   mdh_regbus_if tx_map_bus ();
@@ -93,19 +94,20 @@ module tb_mdh_regs;
   );
 
   mdh_evq u_evq (
-    .clk_i    (clk),
-    .rst_ni   (rst_n),
-    .lost_i   (1'b0),
-    .ev_hwy   (ev_src[0]),
-    .ev_rx_map(ev_src[1]),
-    .ev_tx_map(ev_src[2]),
-    .ev_rx    (ev_src[3]),
-    .ev_tx    (ev_src[4]),
-    .ev_dma   (ev_src[5]),
-    .ev_cmd   (ev_cmd),
-    .ev_wr    (ev_wr),
-    .regs     (evq_regs),
-    .irq_o    (irq)
+    .clk_i       (clk),
+    .rst_ni      (rst_n),
+    .lost_i      (1'b0),
+    .align_loss_i(align_loss),
+    .ev_hwy      (ev_src[0]),
+    .ev_rx_map   (ev_src[1]),
+    .ev_tx_map   (ev_src[2]),
+    .ev_rx       (ev_src[3]),
+    .ev_tx       (ev_src[4]),
+    .ev_dma      (ev_src[5]),
+    .ev_cmd      (ev_cmd),
+    .ev_wr       (ev_wr),
+    .regs        (evq_regs),
+    .irq_o       (irq)
   );
 
   ////// Models //////
@@ -763,7 +765,6 @@ module tb_mdh_regs;
           src_acc[i]++;
           srcq[i].push_back(e);
           ev_acc++;
-          if (e.ev_type == EvLoa && e.info[0]) loa_expect = 1;
         end
       end
       if (ev_cmd.valid && ev_cmd.ready) begin
@@ -1596,23 +1597,42 @@ module tb_mdh_regs;
     $display("evq_rr: sources at most %0d events apart", worst);
   endtask
 
-  // LOA is set by an LOA event with INFO[0] = 1 only (declared, not recovered).
+  // LOA is set by the highway bank's loss pulse only, not by LOA events (the event of
+  // a loss may be collapsed at its source); a loss wins over a clear in the same cycle.
+  task automatic loa_pulse();
+    @(negedge clk) align_loss = 1'b1;
+    @(negedge clk) align_loss = 1'b0;
+  endtask
+
   task automatic test_loa();
     event_t e;
     wr(20'h00044, 32'h8);
+    loa_expect = 0;
     expect_rd(20'h00044, 32'h0, 32'h8, "LOA after W1C");
     e = mk_ev(5);
     e.ev_type = EvLoa;
     e.info = 16'h0000;  // recovered
     send_ev(5, e);
-    wait_evq_quiet();
-    expect_rd(20'h00044, 32'h0, 32'h8, "LOA after a recovery event");
     e = mk_ev(5);
     e.ev_type = EvLoa;
-    e.info = 16'h0001;  // declared
+    e.info = 16'h0001;  // declared, with no loss pulse
     send_ev(5, e);
     wait_evq_quiet();
-    expect_rd(20'h00044, 32'h8, 32'h8, "LOA after a loss event");
+    expect_rd(20'h00044, 32'h0, 32'h8, "LOA after LOA events without a loss");
+    loa_pulse();
+    loa_expect = 1;
+    expect_rd(20'h00044, 32'h8, 32'h8, "LOA after a loss pulse");
+    wr(20'h00044, 32'h8);
+    expect_rd(20'h00044, 32'h0, 32'h8, "LOA after W1C");
+    // A loss in the cycle of the clear (its W1C pulse).
+    fork
+      wr(20'h00044, 32'h8);
+      begin
+        @(negedge clk iff evq_regs.irq_w1c[3]) align_loss = 1'b1;
+        @(negedge clk) align_loss = 1'b0;
+      end
+    join
+    expect_rd(20'h00044, 32'h8, 32'h8, "LOA after a loss in the cycle of its clear");
     wr(20'h0003C, {16'b0, evq_regs.eq_prod});
   endtask
 
