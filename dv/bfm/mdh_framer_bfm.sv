@@ -30,7 +30,7 @@ module mdh_framer_bfm #(
   bit loopback = 1'b0;
   bit started = 1'b0;
   fp_fault_e fp_fault[int unsigned];
-  real clk_stop_ns[int unsigned];
+  real clk_stop_ns[longint unsigned];  // by bit index since frame 0 bit 0
   byte unsigned rx_bytes[$];
   int tx_fd = 0;
   int fp_fd = 0;
@@ -90,9 +90,10 @@ module mdh_framer_bfm #(
     else $fatal(1, "framer %0d: unknown frame-pulse fault %s", HwyIndex, kind);
   endfunction
 
-  // The clock stays high for us microseconds after the last bit of frame-1; frame resumes after.
-  function automatic void add_clk_stop(int unsigned frame, real us);
-    clk_stop_ns[frame] = us * 1000.0;
+  // The clock stays high for us microseconds before bit bit_pos of frame (after the last bit of
+  // frame-1 for bit_pos 0), then that bit follows. No bit is lost or added.
+  function automatic void add_clk_stop(int unsigned frame, real us, int unsigned bit_pos = 0);
+    clk_stop_ns[longint'(frame)*BitsPerFrame+bit_pos] = us * 1000.0;
   endfunction
 
   // Starts the clock. phase: time of the falling edge that raises frame 0's pulse.
@@ -166,8 +167,8 @@ module mdh_framer_bfm #(
     forever begin
       frame = int'(k / longint'(BitsPerFrame));
       pos   = int'(k % longint'(BitsPerFrame));
-      if (pos == 0 && clk_stop_ns.exists(frame)) begin
-        t0 = t0 + clk_stop_ns[frame];
+      if (clk_stop_ns.exists(k)) begin
+        t0 = t0 + clk_stop_ns[k];
       end
       // Falling edge: sample the bit the block launched half a bit ago, then drive the next.
       wait_until(t0 + real'(k) * bit_ns);

@@ -18,6 +18,9 @@ module tb_bfm_selftest;
   localparam int unsigned StimFramesA = 8;
   localparam int unsigned StopFrameA = 6;
   localparam real StopUsA = 20.0;
+  localparam int unsigned StopFrameA2 = 2;  // a second stop, inside a frame
+  localparam int unsigned StopBitA2 = 24;
+  localparam real StopUsA2 = 10.0;
   localparam real EdgeTolNs = 0.002;  // two precision steps
   localparam int unsigned RunFrames = 10;
   localparam int unsigned Beats = 20000;
@@ -106,6 +109,7 @@ module tb_bfm_selftest;
       dt        = $realtime - last_a;
       expect_dt = BitNsA;
       if (k == StopFrameA * BitsA) expect_dt = BitNsA + StopUsA * 1000.0;
+      if (k == StopFrameA2 * BitsA + StopBitA2) expect_dt = BitNsA + StopUsA2 * 1000.0;
       if (dt - expect_dt > EdgeTolNs || expect_dt - dt > EdgeTolNs) begin
         fail($sformatf("A: bit %0d period %0.4f ns, expected %0.4f", k, dt, expect_dt));
       end
@@ -185,7 +189,7 @@ module tb_bfm_selftest;
     logic         [7:0] expect_byte;
     byte unsigned       got         [$];
     // Mean bit period over the whole run: the ppm setting, to a small fraction of a ppm.
-    mean = (last_a - first_a - StopUsA * 1000.0) / real'(edges_a - 1);
+    mean = (last_a - first_a - (StopUsA + StopUsA2) * 1000.0) / real'(edges_a - 1);
     if ((mean - BitNsA) / BitNsA > 1.0e-8 || (BitNsA - mean) / BitNsA > 1.0e-8) begin
       fail($sformatf("A: mean bit period %0.6f ns, expected %0.6f", mean, BitNsA));
     end
@@ -198,7 +202,7 @@ module tb_bfm_selftest;
     $display("selftest: B mean bit %0.6f ns (%0.3f ppm vs nominal), %0d bits, %0d pulses", mean,
              (125000.0 / BitsB / mean - 1.0) * 1.0e6, edges_b, pulses_b);
     if (edges_a < RunFrames * BitsA || edges_b < RunFrames * BitsB) fail("framers ran short");
-    // Frame-pulse log: spacing is one frame of the set ppm, plus the clock stop.
+    // Frame-pulse log: spacing is one frame of the set ppm, plus the clock stops.
     fd = $fopen({dir, "/out/fp_hwy0.txt"}, "r");
     begin
       string line;
@@ -218,7 +222,8 @@ module tb_bfm_selftest;
         t = real_value(toks[1], ok);
         if (frame > 0) begin
           real expect_dt;
-          expect_dt = BitsA * BitNsA + ((frame == StopFrameA) ? StopUsA * 1000.0 : 0.0);
+          expect_dt = BitsA * BitNsA + ((frame == StopFrameA) ? StopUsA * 1000.0 : 0.0) +
+              ((frame == StopFrameA2 + 1) ? StopUsA2 * 1000.0 : 0.0);
           if (t - prev - expect_dt > EdgeTolNs || expect_dt - (t - prev) > EdgeTolNs) begin
             fail($sformatf(
                  "fp log: frame %0d spacing %0.3f ns, expected %0.3f", frame, t - prev, expect_dt));
@@ -693,6 +698,7 @@ module tb_bfm_selftest;
     u_framer_a.load_rx({dir, "/stim/hwy0.hex"});
     if (u_framer_a.stim_frames != StimFramesA) fail("framer read a different frame count");
     u_framer_a.add_clk_stop(StopFrameA, StopUsA);
+    u_framer_a.add_clk_stop(StopFrameA2, StopUsA2, StopBitA2);
     u_framer_a.start(PpmA, PhaseA, 1'b0, {dir, "/out/txline_hwy0.hex"}, {dir, "/out/fp_hwy0.txt"});
     u_framer_b.add_fp_fault(3, "missing");
     u_framer_b.add_fp_fault(5, "early");

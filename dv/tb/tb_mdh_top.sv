@@ -91,6 +91,7 @@ module tb_mdh_top;
   string fault_kind[NumHighways][$];
   int unsigned stop_frame[NumHighways][$];
   real stop_us[NumHighways][$];
+  int unsigned stop_bit[NumHighways][$];  // the bit of stop_frame the stop comes before
   bit loopback = 1'b0;
   real drain_us = 500.0;
   int unsigned seed = 1;
@@ -300,7 +301,9 @@ module tb_mdh_top;
       end
       if (u_framer.stim_frames > stim_frames_max) stim_frames_max = u_framer.stim_frames;
       foreach (fault_frame[h][i]) u_framer.add_fp_fault(fault_frame[h][i], fault_kind[h][i]);
-      foreach (stop_frame[h][i]) u_framer.add_clk_stop(stop_frame[h][i], stop_us[h][i]);
+      foreach (stop_frame[h][i]) begin
+        u_framer.add_clk_stop(stop_frame[h][i], stop_us[h][i], stop_bit[h][i]);
+      end
       u_framer.start(ppm[h], phase_ns[h], loopback, $sformatf(
                      "%s/out/txline_hwy%0d.hex", case_dir, h), $sformatf(
                      "%s/out/fp_hwy%0d.txt", case_dir, h));
@@ -325,6 +328,7 @@ module tb_mdh_top;
     string       last;
     bit          ok;
     bit          ok2;
+    bit          ok3;
     int unsigned n;
     split_plusarg(tok, key, value, ok);
     if (!ok) begin
@@ -450,10 +454,19 @@ module tb_mdh_top;
       end
       n = indexed_key(key, "clk_stop", "", ok2);
       if (ok2 && n < NumHighways) begin
+        // <frame>:<us>, or <frame>:<us>:<bit> for a stop before that bit of the frame
         split_colon(value, left, right, ok);
         if (ok) begin
           stop_frame[n].push_back(dec_value(left, ok));
-          stop_us[n].push_back(real_value(right, ok2));
+          split_colon(right, mid, last, ok2);
+          if (ok2) begin
+            stop_us[n].push_back(real_value(mid, ok2));
+            stop_bit[n].push_back(dec_value(last, ok3));
+            ok = ok && ok3 && stop_bit[n][$] < 8 * NumSlots;
+          end else begin
+            stop_us[n].push_back(real_value(right, ok2));
+            stop_bit[n].push_back(0);
+          end
           ok = ok && ok2;
         end
         if (!ok) fail($sformatf("%s: bad value in %s", where, tok));
