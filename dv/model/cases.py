@@ -213,8 +213,15 @@ def expand(name, config, raw=None):
                 sc.phase_ns[h] = int(round(1000 * (reset_us(sc) + rel)))
                 if sc.phase_ns[h] < 0:
                     raise CaseError('highway %d starts before time 0: lengthen reset_us' % h)
-    sc.fp_faults = framer.get('faults', [])
+    # a fault with count repeats on that many frames from frame
+    sc.fp_faults = [dict(ft, frame=ft['frame'] + i) for ft in framer.get('faults', [])
+                    for i in range(ft.get('count', 1))]
+    for ft in sc.fp_faults:
+        ft.pop('count', None)
     sc.clk_stops = framer.get('clk_stops', [])
+    for st in sc.clk_stops:
+        if not 0 <= st.get('bit', 0) < 8 * sc.S:
+            raise CaseError('clock stop %s: bit inside the frame' % st)
     sc.events_mode = spec.get('events', 'strict')
     sc.events_ignore = [tuple(x) for x in spec.get('events_ignore', [])]
     sc.targets = spec.get('targets', {})
@@ -243,6 +250,7 @@ def expand(name, config, raw=None):
     sc.cmd_order = bool(spec.get('cmd_order', False))
     sc.loss_accounting = bool(spec.get('loss_accounting', False))
     sc.tx_spread = spec.get('tx_spread')
+    sc.source_drops = [list(x) for x in spec.get('source_drops', [])]
     import hostmem      # it builds on this module, so it is loaded here
     hostmem.expand(sc, spec)
     sc.bringup = None
@@ -354,11 +362,18 @@ def check_loss_accounting(sc):
     """loss_accounting: which frames are LOST or cut by OVERRUN, and which transmit frames
     underrun, is left to the timing; the check counts them against the events
     (mdh_check.check_accounting). Every other event stays exact, so no FRAME_DONE, no
-    commands or faults besides the setup's."""
+    commands, and frame-pulse faults only on highways without channels; program lines only
+    read registers or clear IRQ_STATUS, away from the stall windows."""
+    if sc.source_drops and not sc.loss_accounting:
+        raise CaseError('source_drops are counted by loss_accounting')
     if not sc.loss_accounting:
         return
+    import hostmem
+    # frame-pulse faults only on highways without channels (their events given by the case)
+    faulted = set(f['hwy'] for f in sc.fp_faults)
     if sc.cmds or sc.refills or sc.bus_errors or sc.event_errors or sc.underruns or \
-            sc.line_downs or sc.hw_reset or sc.prog or sc.fp_faults or sc.clk_stops or \
+            sc.line_downs or sc.hw_reset or not hostmem.prog_outside_windows(sc) or \
+            faulted & (set(sc.rx_hwy.values()) | set(sc.tx_hwy.values())) or sc.clk_stops or \
             sc.changes or sc.events_mode != 'strict':
         raise CaseError('loss_accounting with commands, faults, map changes or program lines: '
                         'not modelled')
@@ -418,10 +433,24 @@ def reset_us(sc):
     return 2.0 if sc.reset_us is None else float(sc.reset_us)
 
 
+def stop_bit(sc, st):
+    """Line bit of a clock stop: the stop comes before bit `bit` of `frame` (0: before the
+    frame's pulse)."""
+    return st['frame'] * 8 * sc.S + st.get('bit', 0)
+
+
 def pulse_us(sc, h, f):
     """Nominal time of frame f's pulse on highway h, its clock stops included."""
-    stops = sum(st['us'] for st in sc.clk_stops if st['hwy'] == h and st['frame'] <= f)
+    stops = sum(st['us'] for st in sc.clk_stops if st['hwy'] == h and
+                stop_bit(sc, st) <= f * 8 * sc.S)
     return sc.phase_ns[h] / 1000.0 + 125.0 * f + stops
+
+
+def clk_stop_us(sc, st):
+    """Nominal time at which the clock of a stop stops (it returns st['us'] later)."""
+    b = stop_bit(sc, st)
+    before = sum(x['us'] for x in sc.clk_stops if x['hwy'] == st['hwy'] and stop_bit(sc, x) < b)
+    return sc.phase_ns[st['hwy']] / 1000.0 + b * 125.0 / (8 * sc.S) + before
 
 
 def frame_of(sc, h, t_us):
@@ -462,7 +491,9 @@ def add_hw_reset(sc, rng):
     # substituted frame
     rx_reset_at = {h: sc.rst_frame[h] + 1 for h in range(sc.H)}
     for st in sc.clk_stops:
-        t0 = pulse_us(sc, st['hwy'], st['frame'] - 1) + 125.0
+        if st.get('bit', 0):
+            raise CaseError('hw_reset with a clock stop inside a frame: not modelled')
+        t0 = clk_stop_us(sc, st)
         if not (t0 < sc.rst_assert_us and sc.rst_release_us < t0 + st['us']):
             raise CaseError('clock stops other than one across the reset: not modelled')
         if sc.rst_assert_us > t0 + CLK_LOSS_US[sc.config] + 2 * 4 * 125.0 / sc.S:

@@ -5,7 +5,7 @@ import bisect
 import copy
 
 import hdlc
-from cases import CaseError, pulse_us, tx_bits
+from cases import CaseError, clk_stop_us, pulse_us, tx_bits
 from tdm import demap, map_lines
 
 EV_FRAME_DONE, EV_RING_EMPTY, EV_UNDERRUN, EV_LOST, EV_BUS_ERR, EV_CMD_DONE, \
@@ -376,6 +376,34 @@ class RxCommands:
         return self.frames
 
 
+ON_AFTER_US = 10.0      # a command on another highway's pulse: after the clock stopped,
+ON_BEFORE_US = 1000.0   # and with its group's lines, waits included, done before it returns
+
+
+def frame_in_stop(sc, c, h, tl, on):
+    """Channel frame of a command written at pulse on['frame'] of highway on['hwy'] while
+    highway h's clock is stopped: the channel stands at the start of the frame the stop is
+    in (or before), so its line bits before the stop must be none."""
+    t = pulse_us(sc, on['hwy'], on['frame'])
+    for st in sc.clk_stops:
+        t0 = clk_stop_us(sc, st)
+        if st['hwy'] != h or not t0 + ON_AFTER_US < t < t0 + st['us'] - ON_BEFORE_US:
+            continue
+        f = st['frame']
+        early = [s for s, e in enumerate(tl.table(h, f)) if e and e[0] == c and
+                 8 * s < st.get('bit', 0)]
+        if early:
+            raise CaseError('channel %d has bits in frame %d before the clock stop' % (c, f))
+        return f
+    raise CaseError('command on channel %d at pulse %d of highway %d: not inside a clock stop '
+                    'of highway %d' % (c, on['frame'], on['hwy'], h))
+
+
+def stop_in_frame(sc, h, f):
+    """Does a clock stop of highway h fall inside frame f (not before its pulse)?"""
+    return any(st['hwy'] == h and st['frame'] == f and st.get('bit', 0) for st in sc.clk_stops)
+
+
 def resolve_rx_cmds(sc, intents):
     """Per channel: sorted (line frame, op, cmd) for receive commands."""
     out = {}
@@ -385,7 +413,11 @@ def resolve_rx_cmds(sc, intents):
         c = cmd['chan']
         cap = sc.rx_cap[c]
         its = intents.get(c, [])
-        if 'at_frame' in cmd:
+        if 'on' in cmd:
+            f = frame_in_stop(sc, c, sc.rx_hwy[c], sc.rx_map, cmd['on'])
+            # its events are timed inside the stop, after the setup's (0.5)
+            cmd['ev_t'] = f + 0.6 if stop_in_frame(sc, sc.rx_hwy[c], f) else f - 0.4
+        elif 'at_frame' in cmd:
             f = cmd['at_frame']
         elif 'during' in cmd:
             it = its[cmd['during']]
@@ -1446,6 +1478,8 @@ def tx_expect(sc):
             else:
                 tl.start(tl.cap[cmd['frame']])
             continue
+        if 'on' in cmd:
+            raise CaseError('tx command on another highway\'s pulse: not modelled (line_downs)')
         if tl.setup_start and cmd['op'] in ('stop', 'abort', 'reset'):
             raise CaseError('tx %s on channel %d needs tx.start_frame' % (cmd['op'], c))
         if 'at_frame' in cmd:
@@ -1802,9 +1836,14 @@ def clk_loss_loa(events):
     """CLK_LOSS(1) makes the highway count as not aligned, so LOA(1) is
     posted with it; the LOA(0) of the realignment follows as for any
     alignment. Returns the LOA(1) events not already expected."""
-    have = set((e[2], e[4]) for e in events if e[0] == EV_LOA and e[3] & 1)
+    have = set((e[2], e[4]) for e in events if e[0] == EV_LOA and
+               any(v is not None and v & 1 for v in info_values(e[3])))
     return [(EV_LOA, 0, e[2], 1, e[4]) for e in events
-            if e[0] == EV_CLK_LOSS and e[3] & 1 and (e[2], e[4]) not in have]
+            if e[0] == EV_CLK_LOSS and info_first(e[3]) & 1 and (e[2], e[4]) not in have]
+
+
+def info_values(info):
+    return info if isinstance(info, tuple) else (info,)
 
 
 def info_text(info):

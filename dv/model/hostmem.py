@@ -47,6 +47,21 @@ def bit_us(sc, cap, h, index):
     return pulse_us(sc, h, f) + 125.0 * frac
 
 
+def prog_outside_windows(sc):
+    """Program lines that only read registers with literal values or clear IRQ_STATUS bits,
+    away from every window: nothing of theirs waits in one."""
+    spans = [window_us(sc, w) for w in sc.stall_windows]
+    for item in sc.prog:
+        t = pulse_us(sc, item.get('hwy', 0), item['frame'])
+        if any(t0 - DRAIN_US <= t <= t1 + CATCHUP_US for t0, t1 in spans):
+            return False
+        for line in item['lines']:
+            p = line.split()
+            if '?' in p or 'prod' in p or not (p[0] == 'R' or p[:2] == ['W', 'IRQ_STATUS']):
+                return False
+    return True
+
+
 def check_windows(sc, intents, timelines):
     """A window stalls every beat, so the pools neither fill nor drain during it. Certain only
     where it loses nothing: a receive region holds every frame that can be in it from
@@ -57,10 +72,10 @@ def check_windows(sc, intents, timelines):
         return
     # receive kicks only post CMD_DONE (nothing is parked): events that wait in the window
     if any(cmd['op'] != 'kick' or cmd.get('dir', 'rx') != 'rx' for cmd in sc.cmds) or \
-            sc.underruns or sc.bus_errors or sc.prog or sc.refills or sc.hw_reset or \
-            sc.line_downs or sc.clk_stops or sc.changes:
+            sc.underruns or sc.bus_errors or not prog_outside_windows(sc) or sc.refills or \
+            sc.hw_reset or sc.line_downs or sc.clk_stops or sc.changes:
         raise CaseError('stall windows with commands other than receive kicks, holds, errors, '
-                        'program lines, map changes or line events: not modelled')
+                        'program lines near them, map changes or line events: not modelled')
     if sc.loss_accounting:
         return      # frames may be lost or cut there: the loss accounting checks them
     spans = [window_us(sc, w) for w in sc.stall_windows]

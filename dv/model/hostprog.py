@@ -411,11 +411,11 @@ def commands(sc, groups, rx_plan, tx_plan, tx_timelines, events):
     held (architecture.rst, Commands), so it follows the start's CMD_DONE."""
     waits = []
 
-    def command(g, op, d, c, f, res=0):
+    def command(g, op, d, c, f, res=0, t=None):
         g['lines'].append('W %05x %08x' % (REG['CMD'], cmd_word(op, d, c)))
         info = tuple(OPS[op] | r << 4 for r in res) if isinstance(res, tuple) else \
             OPS[op] | res << 4
-        events.append((EV_CMD_DONE, DIRS[d], c, info, f + 0.1))
+        events.append((EV_CMD_DONE, DIRS[d], c, info, f + 0.1 if t is None else t))
         return info
 
     def later(g, k, fmt, at=None):
@@ -446,7 +446,8 @@ def commands(sc, groups, rx_plan, tx_plan, tx_timelines, events):
             continue                        # the restart after rst_ni (restart) does these
         c, d, op, f = cmd['chan'], cmd.get('dir', 'rx'), cmd['op'], cmd['frame']
         hwy = sc.chans[c]['hwy']
-        g = groups.at(hwy, f)
+        # on: written at another highway's pulse while this one's clock is stopped
+        g = groups.at(cmd['on']['hwy'], cmd['on']['frame']) if 'on' in cmd else groups.at(hwy, f)
         moved = sc.rx_ring_move and d == 'rx'
         if moved and op == 'reset':
             # the stop before it has completed: a new ring, then the reset (hostmem)
@@ -471,7 +472,7 @@ def commands(sc, groups, rx_plan, tx_plan, tx_timelines, events):
             g['lines'].extend(sub.lines)
         res = cmd.get('result', 0)
         at_cmd = len(g['lines'])
-        info = command(g, op, d, c, f, res)
+        info = command(g, op, d, c, f, res, cmd.get('ev_t'))
         if moved and op == 'stop':
             # the ring and buffers are software's again at this stop's CMD_DONE
             if res != 0:
@@ -670,7 +671,9 @@ def build(sc, rx_rings, tx_timelines, events):
         g = groups.at(item.get('hwy', 0), item['frame'])
         g['lines'].extend(('EVQ', line) for line in item['lines'])
     for ev in sc.events_extra:
-        events.append(tuple(ev[:4]) + (ev[4] if len(ev) > 4 else 0.0,))
+        # an INFO given as a list: the values allowed, null for an event that may be missing
+        info = tuple(ev[3]) if isinstance(ev[3], list) else ev[3]
+        events.append(tuple(ev[:3]) + (info, ev[4] if len(ev) > 4 else 0.0))
     if sc.window_us:
         # the loaded window, on highway 0's frame pulses inside it
         first, last = sc.window_us
@@ -792,7 +795,8 @@ def plusargs(sc, rx_plan, tx_plan, rings, eq_base, eq_size):
     for ft in sc.fp_faults:
         plus.append('+fp_fault%d=%d:%s' % (ft['hwy'], ft['frame'], ft['kind']))
     for st in sc.clk_stops:
-        plus.append('+clk_stop%d=%d:%d' % (st['hwy'], st['frame'], st['us']))
+        plus.append('+clk_stop%d=%d:%d' % (st['hwy'], st['frame'], st['us']) +
+                    (':%d' % st['bit'] if st.get('bit') else ''))
     if sc.loopback:
         plus.append('+loopback=1')
     if sc.reset_us is not None:

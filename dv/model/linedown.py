@@ -5,7 +5,7 @@
 import math
 
 import hdlc
-from cases import CLK_LOSS_US, CaseError, pulse_us
+from cases import CLK_LOSS_US, CaseError, clk_stop_us, pulse_us, reset_us
 from expect import EV_CLK_LOSS, EV_LOA, EV_RING_EMPTY, EV_UNDERRUN, frame_at, frame_time
 
 START_TO_REQUEST_US = 30.0   # start written at the frame pulse; the header lands long before
@@ -43,10 +43,22 @@ def fault(sc, ld, h, f_down, f_up):
         us = ld.get('us', 200)
         if us < CLK_LOSS_US[sc.config] + 4 * 125.0 / sc.S + 50:     # watchdog, word time
             raise CaseError('line-down: a clock stop of %d us may end before CLK_LOSS' % us)
-        sc.clk_stops = sc.clk_stops + [{'hwy': h, 'frame': f_down, 'us': us}]
+        st = {'hwy': h, 'frame': f_down, 'us': us}
+        if ld.get('bit'):
+            st['bit'] = ld['bit']
+        if st in sc.clk_stops:
+            return []           # a second plan in the same stop: its events are given
+        sc.clk_stops = sc.clk_stops + [st]
         # LOA(1) comes with CLK_LOSS(1) (expect.clk_loss_loa)
         events = [(EV_CLK_LOSS, 0, h, 1, float(f_down)), (EV_CLK_LOSS, 0, h, 0, f_down + 0.2),
                   (EV_LOA, 0, h, 0, float(f_up))]
+        if ld.get('bit'):
+            # stopped before the first alignment: the watchdog is armed once the lane is out
+            # of reset, so CLK_LOSS comes; the highway was never aligned, so an LOA(1) with
+            # it may or may not be posted; the first alignment's LOA(0) (setup) follows
+            events = [(EV_CLK_LOSS, 0, h, 1, float(f_down)),
+                      (EV_LOA, 0, h, (1, None), float(f_down)),
+                      (EV_CLK_LOSS, 0, h, 0, f_down + 0.2)]
     if f_up + 4 >= sc.nframes - 2:
         raise CaseError('line-down on highway %d too close to the end' % h)
     sc.rx_substitute = sc.rx_substitute + [{'hwy': h, 'frames': [f_down, f_down - 1],
@@ -207,8 +219,17 @@ def stop_while_down(sc, tl, ld, up_at):
         raise CaseError('line-down stop on channel %d: the plan starts the channel' % c)
     f_down = ld['frame']
     f_up = up_at(f_down)
+    op = ld.get('op', 'stop')
     checks = [('cmd', 'start'), ('cmd', 'kick'), ('wait_us', 150), ('not_aligned', h),
-              ('cmd', 'stop'), ('done_within', 'stop', 1, 200), ('tx_tail', 0), ('owned',)]
+              ('cmd', op), ('done_within', op, 1, 200)]
+    if op == 'stop':
+        checks += [('tx_tail', 0), ('owned',)]
+    elif op == 'abort':
+        # nothing was sent: written back none, head rewound to the tail (architecture.rst,
+        # Commands), every descriptor still owned
+        checks += [('ring_state', 0)]
+    else:
+        raise CaseError('line-down at stop: op stop or abort')
     restart = [('cmd', 'start'), ('cmd', 'kick')]
     if ld['kind'] == 'loa':
         if (f_up - f_down - 1) * 125.0 < STOP_WINDOW_US + 100:
@@ -223,7 +244,7 @@ def stop_while_down(sc, tl, ld, up_at):
         if not others:
             raise CaseError('line-down stop with a stopped clock needs a second highway')
         h0 = others[0]
-        t_stop = pulse_us(sc, h, f_down - 1) + 125.0     # where the clock stops
+        t_stop = clk_stop_us(sc, {'hwy': h, 'frame': f_down, 'bit': ld.get('bit', 0)})
         us = ld.get('us', 200)
         t_a = t_stop + 2 * CLK_LOSS_US[sc.config] + 100
         m0 = math.ceil((t_a - sc.phase_ns[h0] / 1000.0) / 125.0)
@@ -232,7 +253,9 @@ def stop_while_down(sc, tl, ld, up_at):
         # the line is back two frames after the clock: restart two frames later
         t_b = t_stop + us + 125.0 * 4
         m1 = math.ceil((t_b - sc.phase_ns[h0] / 1000.0) / 125.0)
-        steps = [{'hwy': h0, 'frame': m0, 't': f_down - 0.5, 'actions': checks},
+        # events timed inside the stop (before frame f_down, or in it after the setup's)
+        t_in = f_down + 0.6 if ld.get('bit') else f_down - 0.5
+        steps = [{'hwy': h0, 'frame': m0, 't': t_in, 'actions': checks},
                  {'hwy': h0, 'frame': m1, 't': f_down + 4.1, 'actions': restart}]
         f_restart = f_down + 4
     tl.setup_start = False
@@ -246,6 +269,23 @@ def stop_while_down(sc, tl, ld, up_at):
     return f_down, []
 
 
+def first_word_stop(sc, h, ld):
+    """A clock that runs a few bits after rst_ni rises and stops before its first receive
+    word (before bit ld['bit'] of frame 0): the lane's reset synchronizer releases two
+    bit-clock edges after rst_ni is high (architecture.rst, Clocks, resets and crossings),
+    so the lane is out of reset if at least three rising edges come after the release."""
+    b = ld['bit']
+    if ld['kind'] != 'clk_stop' or ld.get('at') != 'stop' or ld['frame'] != 0 or \
+            not 0 < b < 32:
+        raise CaseError('line-down bit: a clock stop before bit 1..31 of frame 0 (at stop)')
+    bit_us = 125.0 / (8 * sc.S)
+    release = reset_us(sc)
+    edges = sum(1 for k in range(b) if sc.phase_ns[h] / 1000.0 + (k + 0.5) * bit_us > release)
+    if edges < 3:
+        raise CaseError('line-down bit: %d rising edges after rst_ni rises, the lane needs '
+                        'three' % edges)
+
+
 def apply(sc, timelines):
     """Expected transmit outcome of each line-down; the faults, receive
     substitution, highway events and program steps go into the scenario.
@@ -254,16 +294,20 @@ def apply(sc, timelines):
     sc.tx_cut = {}
     sc.tx_not_before = {}
     events = []
-    hwys = set()
+    hwys = {}
     for ld in sc.line_downs:
         c = ld['chan']
         tl = timelines.get(c)
         if tl is None:
             raise CaseError('line-down channel %d has no transmit frames' % c)
         h = sc.tx_hwy[c]
-        if h in hwys:
-            raise CaseError('one line-down per highway')
-        hwys.add(h)
+        # one per highway, or several stops or aborts in one clock stop
+        key = (ld['kind'], ld.get('at'), ld['frame'], ld.get('us'), ld.get('bit'))
+        if h in hwys and (hwys[h] != key or key[:2] != ('clk_stop', 'stop')):
+            raise CaseError('one line-down per highway, or stops in the same clock stop')
+        hwys[h] = key
+        if ld.get('bit'):
+            first_word_stop(sc, h, ld)
         alone(sc, c)
         at = ld.get('at')
         if at not in PARTS + ('stop',):

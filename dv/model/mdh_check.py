@@ -186,11 +186,13 @@ def compare_tx_lossy(c, exp, got, fails):
     return aborts
 
 
-def check_accounting(rx_lost, tx_aborts, got, figs, out, fails):
+def check_accounting(rx_lost, tx_aborts, got, figs, out, fails, drops=(), exp=()):
     """No event silently lost (architecture.rst, Events; registers.rst, EQ_LOST and
     OVERFLOW): per channel at most one LOST event per frame left out of its ring and one
     UNDERRUN per frame aborted on its line (INFO its number); those not written are
-    counted, so their sum equals the OVERFLOW counts plus EQ_LOST at the end."""
+    counted, so their sum equals the OVERFLOW counts plus EQ_LOST at the end. drops: events
+    a highway's pending flag may drop (it keeps the newest state), counted the same way; an
+    event written that exp expects for certain is not one of them."""
     lost_w, under_w, overflow = {}, {}, 0
     for t, d, c, info in got:
         if t == 4 and d == 0:
@@ -219,14 +221,21 @@ def check_accounting(rx_lost, tx_aborts, got, figs, out, fails):
     lost = sum(rx_lost.values())
     aborted = sum(len(v) for v in tx_aborts.values())
     written = sum(lost_w.values()) + sum(len(v) for v in under_w.values())
+    src_w = 0
+    for key in set(tuple(x) for x in drops):
+        certain = sum(1 for ev in exp if tuple(ev) == key)
+        src_w += max(0, sum(1 for ev in got if tuple(ev) == key) - certain)
     counted = overflow + int(figs['eq_lost'])
     with open(os.path.join(out, 'accounting.txt'), 'w') as fh:
         fh.write('rx_lost %d\ntx_aborted %d\nevents_written %d\noverflow_counts %d\n'
-                 'eq_lost %d\n' % (lost, aborted, written, overflow, figs['eq_lost']))
-    if lost + aborted - written != counted:
+                 'eq_lost %d\nsource_drops %d\nsource_written %d\n'
+                 % (lost, aborted, written, overflow, figs['eq_lost'], len(drops), src_w))
+    if lost + aborted + len(drops) - written - src_w != counted:
         fails.append('events: %d frames LOST and %d aborted on the line, %d LOST and UNDERRUN '
-                     'events written, so %d not written; counted %d (OVERFLOW %d + EQ_LOST %d)'
-                     % (lost, aborted, written, lost + aborted - written, counted, overflow,
+                     'events written, %d of %d highway events that may drop written, so %d not '
+                     'written; counted %d (OVERFLOW %d + EQ_LOST %d)'
+                     % (lost, aborted, written, src_w, len(drops),
+                        lost + aborted + len(drops) - written - src_w, counted, overflow,
                         figs['eq_lost']))
 
 
@@ -844,9 +853,10 @@ def check(case, rundir, write_decoded=True, parts=('rx', 'tx', 'events', 'figure
                 ignore |= {(4, 0), (3, 1), (11, -1)}
                 if 'rx' in parts and 'tx' in parts:
                     check_accounting(rx_lost, tx_aborts, parse_events(got), read_figures(out),
-                                     out, fails)
+                                     out, fails, info.get('source_drops', []), e)
             compare_events(e, parse_events(got), ignore, fails, info.get('cmd_order', False),
                            bounds, holes, fence)
+
     if 'figures' in parts:
         check_figures(info, out, fails, fence)
     if not fails:

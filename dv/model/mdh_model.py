@@ -135,6 +135,10 @@ def write(g, outdir):
         # one an event written or counted (mdh_check.check_accounting)
         info['loss_accounting'] = True
         info['rx_fcs'] = {str(c): sc.chans[c]['rx']['fcs'] for c in rx_chans}
+    if sc.source_drops:
+        # events a highway's pending flag may drop (it keeps the newest state): each one
+        # written, or counted in OVERFLOW and EQ_LOST (mdh_check.check_accounting)
+        info['source_drops'] = sc.source_drops
     if sc.tx_spread:
         # a channel mapped on several highways: its own line is not checked
         info['tx_unchecked'] = [sc.tx_spread['chan']]
