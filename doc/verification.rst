@@ -276,7 +276,8 @@ Conventions of the model where the plan leaves a choice:
   also checks every transmit write-back (``status_wr.txt`` ``t`` lines: ring
   indices in order, byte 3 = 0), the aborted frame's octets, and the figures
   ``underrun`` and ``holds_fired`` equal to the model's counts.
-- Transmit line-downs (case key ``line_downs``, one per highway). With ``at``
+- Transmit line-downs (case key ``line_downs``, one per highway, or several
+  ``at`` = ``stop`` in one clock stop). With ``at``
   = ``data``, ``fcs`` or ``flag`` the loss (``loa``: ``pulses`` >= 3 missing
   pulses; ``clk_stop``: ``us``) falls inside that part of ring frame
   ``frame`` of a channel on one full timeslot, MIN_FLAGS 1, flag idle, with
@@ -293,8 +294,15 @@ Conventions of the model where the plan leaves a choice:
   neither parks nor stops inside one) is started while it is down; 150 us
   later the program checks ``ALIGNED`` = 0, stops it, waits at most 200 us
   for CMD_DONE (``V``), reads ``TX_TAIL`` = 0 and every ``OWN`` = 1 (``C``);
-  a start two frames after the line is back sends every frame. Steps are
-  timed on another highway while a clock is stopped. The check requires the
+  a start two frames after the line is back sends every frame; ``op``
+  ``abort`` in place of the stop: then ``TX_TAIL`` and ``TX_DSTAT.HEAD`` 0.
+  Steps are timed on another highway while a clock is stopped. ``bit`` b
+  (``clk_stop`` at frame 0): the clock runs bits 0 .. b-1 of frame 0, at
+  least three rising edges after ``rst_ni`` rises (the lane leaves reset),
+  and stops before the first receive word (b < 32): CLK_LOSS(1) ClkLossCycles
+  after the lane came up, an LOA(1) with it or none (the highway was never
+  aligned), CLK_LOSS(0) at the first word after the return, and the first
+  alignment's LOA(0) two frames later. The check requires the
   cut frame to start at the model's bit and abort after its octets
   (``tx_cut``), later frames not to start before the line or the restart
   (``tx_not_before``), and the write-backs in ring order.
@@ -358,6 +366,13 @@ Conventions of the model where the plan leaves a choice:
   bus errors or a line-down. The receive side, CLK_LOSS (1 then 0) and the LOA
   of the realignment are given by the case (``rx_substitute``,
   ``events_extra``), as in ``fp_faults``.
+- A receive command with ``on`` {hwy, frame} is written at that highway's
+  pulse while its own highway's clock is stopped (at least 1 ms before the
+  clock returns, so its group ends first); for the channel it lands at the
+  start of the frame the stop is in, so the channel may have no bits before
+  the stop. ``clk_stop_first_word`` bounds their CMD_DONE by ClkLossCycles,
+  one generated frame (125 us: every slot group comes round) and the status
+  write: 200 us, minimal 300.
 - Framer start (``framer.start_us``, per highway): the first bit-clock edge
   that many microseconds after ``rst_ni`` rises (negative: before), with
   ``reset_us`` the power-on reset length (default 2).
@@ -402,9 +417,14 @@ Conventions of the model where the plan leaves a choice:
   frames left out plus frames aborted, less the LOST and UNDERRUN events
   written, equal the OVERFLOW ``INFO`` sum plus ``EQ_LOST`` after the drain
   (architecture.rst, Events; registers.rst, ``EQ_LOST``). Other events are
-  exact, so such a case has no FRAME_DONE, commands or faults, and receive
-  rings with ``spare`` descriptors; the queue holds an event for every frame.
-  The figures go to ``out/accounting.txt``.
+  exact, so such a case has no FRAME_DONE or commands, frame-pulse faults only
+  on highways without channels, program lines only reading registers or
+  clearing ``IRQ_STATUS`` away from the windows, and receive rings with
+  ``spare`` descriptors; the queue holds an event for every frame. Highway
+  events listed in ``source_drops`` (optional in ``events_extra``: a pending
+  flag keeps the newest state) count the same way: each is written, beyond
+  the events of its kind expected for certain, or counted. The figures go to
+  ``out/accounting.txt``.
 - A transmit channel on several highways (case key ``tx_spread`` {chan,
   frame}): from that frame its slots on every other highway carry it too, one
   ``MAP_SWAP`` of those highways, written as a map change. The documents say
@@ -437,8 +457,10 @@ Key                   Meaning
 ``reset_us``          power-on ``rst_ni`` low time (default 2)
 ``framer``            ``ppm``, ``phase_ns`` (value, per highway or ``random``),
                       ``start_us`` (per highway or one value; replaces the phase),
-                      ``loopback``, ``faults`` [{hwy, frame, kind}],
-                      ``clk_stops`` [{hwy, frame, us}]
+                      ``loopback``, ``faults`` [{hwy, frame, kind, count}]
+                      (``count`` frames from ``frame``), ``clk_stops`` [{hwy,
+                      frame, us, bit}] (``bit``: the stop comes before that bit
+                      of the frame)
 ``map``               ``style``: channels only, ``random``, ``even`` (``width``,
                       ``channels``, from slot ``first``), ``twoslot``
                       (``shuffle`` false: adjacent slots), ``mixed464`` (the
@@ -474,12 +496,14 @@ receive frame         ``len``, ``payload``, ``flags`` before it, ``share_zero``,
                       fraction of that frame, default 0.5), gap_after or
                       after_prev (frames after the channel's previous command
                       in the list; 0: back to back), frames, kick,
-                      within_us, ring_check, dstat_until_done}]; ``kick``
+                      within_us, ring_check, dstat_until_done, on}]; ``kick``
                       false: no kick behind a transmit start; ``within_us``: a
                       ``V`` line right behind the command waits at most that
                       long for its CMD_DONE; ``ring_check``: then the ring's
                       state after an abort; ``dstat_until_done``: a ``U`` line
-                      reads DSTAT until its CMD_DONE
+                      reads DSTAT until its CMD_DONE; ``on`` {hwy, frame}: a
+                      receive command written at another highway's pulse while
+                      its own clock is stopped
 ``cmds_all``          the same for every channel
 ``refills``           [{chan, at_frame or gap_after}]: withheld descriptors, kick
 ``bus_errors``        [{dir, chan, kind data/desc/status, frame or at (fraction of
@@ -490,7 +514,9 @@ receive frame         ``len``, ``payload``, ``flags`` before it, ``share_zero``,
 ``underruns``         [{chan, frame, word, us}]: the first read of that word of
                       that transmit frame's buffer answered ``us`` late
 ``line_downs``        [{chan, kind loa/clk_stop, at data/fcs/flag/stop, frame,
-                      pulses or us, stop}]: transmit line loss placed by the model;
+                      pulses or us, stop, op, bit}]: transmit line loss placed by
+                      the model; ``op`` (at stop): ``stop`` or ``abort``; ``bit``:
+                      a clock stopped before its first receive word;
                       ``stop`` (loa in the data): a stop while the line is down,
                       the engine skipping the rest of the cut frame, then a start
                       once the skip is surely over (one octet per request)
@@ -503,7 +529,9 @@ receive frame         ``len``, ``payload``, ``flags`` before it, ``share_zero``,
                       ``EQ_SIZE``) and ``prod`` take values from the
                       event-queue model, which also follows ``W CTRL``
                       (``EQ_EN``)
-``events``            ``strict`` or ``off``; ``events_extra``, ``events_ignore``
+``events``            ``strict`` or ``off``; ``events_extra`` [[type, dir, chan,
+                      info, frame]] (info a list: the values allowed, null: may
+                      be missing), ``events_ignore``
 ``eq_size``           event queue size (default: room for every event)
 ``swap_all``          initial swap of highways without channels too (default)
 ``map_busy_probe``    a refused (``WE``) shadow write after the first swap
@@ -522,6 +550,8 @@ receive frame         ``len``, ``payload``, ``flags`` before it, ``share_zero``,
                       ``rst_ni`` pulse in mid-traffic and the bring-up after it
 ``loss_accounting``   LOST, OVERRUN and UNDERRUN left to the timing, counted
                       against the events (conventions above)
+``source_drops``      [[type, dir, chan, info]]: highway events the pending flag
+                      may drop, each written or counted (``loss_accounting``)
 ``tx_spread``         {chan, frame}: that transmit channel also on its slots of
                       every other highway from that frame; its line unchecked
 ====================  ============================================================
@@ -583,8 +613,8 @@ does not depend on process order.
      the last bit of frame n - 1), late (it moves to bit 1 of frame n). The
      data keep their places.
    - Clock stop before frame n: after the last bit of frame n - 1 the clock
-     stays high for the given time, then frame n follows. No bit is lost or
-     added.
+     stays high for the given time, then frame n follows; before bit b of
+     frame n: after bit b - 1. No bit is lost or added.
    - Loopback: rxd repeats the transmit bit at the same position one frame
      earlier (a slot-aligned 125 us loop, all ones in frame 0). A channel
      therefore receives on the slots it transmits on.
@@ -795,7 +825,7 @@ given. These plusargs are added to the documented set:
 Plusarg                     Meaning
 ==========================  ================================================================
 ``+clk_stop<h>=<f>:<us>``   stop highway h's clock for ``us`` microseconds before frame f
-                            (repeatable)
+                            (repeatable); ``<f>:<us>:<b>``: before bit b of frame f
 ``+timeout_us=<n>``         global timeout. Default: longest receive stimulus + ``drain_us``
                             + 10 ms
 ``+hold=<lo>:<hi>:<n>``     the first read of a word in [lo, hi) (byte addresses, hex) is
@@ -944,9 +974,10 @@ Self-test of the models (``make test``; no RTL needed)::
 
 It prints ``PASS tb_bfm_selftest``, or exits non-zero, and checks:
 
-- the framer at 128 slots, +100 ppm, with a 20 us clock stop, and at 32 slots,
-  -250 ppm, in loopback. Every bit period matches within 2 ps, the mean within
-  0.01 ppm, and every frame-pulse spacing within 2 ps;
+- the framer at 128 slots, +100 ppm, with a 20 us clock stop before a frame
+  and a 10 us one before bit 24 of another, and at 32 slots, -250 ppm, in
+  loopback. Every bit period matches within 2 ps, the mean within 0.01 ppm,
+  and every frame-pulse spacing within 2 ps;
 - missing, early and late pulses at exactly their bits;
 - receive bits as the stimulus file gives them, looped bits one frame late,
   and the captured line equal to the launched bits;
@@ -1096,6 +1127,12 @@ Test                        What it shows                                       
                             beat for 3 ms: each frame LOST or aborted by underrun has its
                             event written or counted in ``EQ_LOST`` and OVERFLOW; the rest
                             exact
+``loa_collapse``            LOST events fill the event path in a stall of 3.5 ms            ``IRQ_STATUS.LOA``, events
+                            (line-card 3) while a highway loses and regains alignment
+                            twice (line-card once, after four other highways regain it
+                            in the stall): ``IRQ_STATUS.LOA`` 1, then 0 after W1C; each
+                            LOA the pending flag drops counted in OVERFLOW and
+                            ``EQ_LOST``
 ``thresh_units12``,         ``THRESH`` at or above what the region holds (``UNITS`` 1: 3,   thresholds; no overrun or
 ``thresh_units4``           4, 5, 16; 2: 7, 8, 16; 4: 15, 16), two-slot channels, idle      underrun
                             bus, two frames each way (40 octets, minimal 60): every frame
@@ -1112,6 +1149,12 @@ Test                        What it shows                                       
 ``clk_stop_traffic``        a bit clock stopped 625 us in mid-frame of both directions:     clock loss
                             CLK_LOSS, LOA, cut frames aborted during the stop (transmit:
                             UNDERRUN), later frames and the other highways exact
+``clk_stop_first_word``     a bit clock running a few bits after ``rst_ni`` rises, then     clock loss, commands (T1)
+                            stopped 4 ms before its first receive word: CLK_LOSS (an
+                            LOA(1) allowed), receive and transmit stops and aborts done
+                            within 200 us (minimal receive 300), nothing written back, a
+                            swap done; after the return every frame exact, other highways
+                            exact throughout
 ``reset_pulse``             ``rst_ni`` pulsed in mid-traffic, framers running, then the     reset, bring-up
                             bring-up from scratch: everything after it exact, the frames
                             before it a prefix

@@ -787,6 +787,79 @@ def tx_clk_stop_expectation():
 
 
 @test
+def clk_stop_first_word_expectation():
+    # highway 1's clock stops before its first receive word: frame pulses after it carry
+    # the stop, the framer gets the bit, CLK_LOSS 1 then 0 and an optional LOA(1) before
+    # the first alignment's LOA(0) only; receive commands on highway 0's pulses land at
+    # the channel's frame 0 and their events follow the setup's; the transmit plans stop
+    # and abort, with every frame sent after the restart
+    for config in ('minimal', 'linecard'):
+        g = mdh_model.model('clk_stop_first_word', config)
+        sc = g.sc
+        st = [x for x in sc.clk_stops if x['hwy'] == 1]
+        assert len(st) == 1 and st[0]['frame'] == 0 and st[0]['bit'], st
+        assert cases.pulse_us(sc, 1, 0) == sc.phase_ns[1] / 1000.0
+        assert cases.pulse_us(sc, 1, 1) == sc.phase_ns[1] / 1000.0 + 125.0 + st[0]['us']
+        assert '+clk_stop1=0:%d:%d' % (st[0]['us'], st[0]['bit']) in g.plus
+        loa = [ev[3] for ev in sorted(g.events, key=lambda e: e[4])
+               if ev[0] == expect.EV_LOA and ev[2] == 1]
+        clk = [ev[3] for ev in sorted(g.events, key=lambda e: e[4])
+               if ev[0] == expect.EV_CLK_LOSS and ev[2] == 1]
+        assert loa == [(1, None), 0] and clk == [1, 0], (loa, clk)
+        on = [cmd for cmd in sc.cmds if 'on' in cmd]
+        assert on and all(cmd['frame'] == 0 and cmd['ev_t'] > 0.5 for cmd in on)
+        ops = sorted(ev[3] for ev in g.events if ev[0] == expect.EV_CMD_DONE and ev[1] == 1
+                     and ev[2] in (2, 3))
+        assert ops.count(expect.OPS['stop']) == 1 and ops.count(expect.OPS['abort']) == 1
+        for c in (2, 3):
+            tl = g.timelines[c]
+            assert [it['kind'] for it in tl.out] == ['frame'] * len(tl.ring)
+            assert all(it['s'] >= tl.cap[4] for it in tl.out)
+    bad = cases.load_raw('clk_stop_first_word')
+    bad['cmds'][0]['on']['frame'] = 40                  # after the clock is back
+    try:
+        mdh_model.model('clk_stop_first_word', 'minimal', bad)
+    except cases.CaseError:
+        pass
+    else:
+        raise AssertionError('a command on another highway outside the stop not refused')
+    bad = cases.load_raw('clk_stop_first_word')
+    for ld in bad['line_downs']:
+        ld['bit'] = 2                                   # the lane may not leave reset
+    try:
+        mdh_model.model('clk_stop_first_word', 'minimal', bad)
+    except cases.CaseError:
+        return
+    raise AssertionError('a clock stop before the lane leaves reset not refused')
+
+
+@test
+def loa_drop_counted():
+    # loss accounting with highway events a pending flag may drop: an LOA(1) missing
+    # from the queue passes only if OVERFLOW or EQ_LOST counts it
+    tmp = tempfile.mkdtemp(prefix='mdh_selftest_')
+    try:
+        g = mdh_model.generate('loa_collapse', 'minimal', tmp)
+        emulate(g, tmp)
+        ok, text = mdh_check.check('loa_collapse', tmp)
+        assert ok, text
+        path = os.path.join(tmp, 'out', 'events.txt')
+        keep = open(path).read().splitlines(True)
+        drop = next(i for i, x in enumerate(keep) if x.split()[:4] == ['8', '0', '1', '0001'])
+        lines = keep[:drop] + keep[drop + 1:]
+        with open(path, 'w') as fh:
+            fh.write(''.join(lines))
+        ok, _ = mdh_check.check('loa_collapse', tmp, write_decoded=False)
+        assert not ok, 'an LOA dropped and not counted passed'
+        with open(path, 'w') as fh:
+            fh.write(''.join(lines + ['11 0 0 0001\n']))
+        ok, text = mdh_check.check('loa_collapse', tmp, write_decoded=False)
+        assert ok, text
+    finally:
+        shutil.rmtree(tmp, ignore_errors=True)
+
+
+@test
 def hw_reset_prefix_before_and_exact_after():
     # rst_ni in mid-traffic: the receive ring at the reset and the transmit line
     # before it are prefixes (at least the frames well before the reset), everything
