@@ -259,8 +259,8 @@ U11    An abort cancels a re-issued event write of a      M    no fault in the R
        channel in error                                        cancelled); the text now says so
 U12    A dropped LOST or UNDERRUN leaves no per-channel   M    not fixed: software learns the count from          ``ev_blocked``
        trace                                                   OVERFLOW and ``EQ_LOST`` only                      (accounting)
-U13    LOA 1 then LOA 0 collapsed in a pending flag:      M    not fixed                                          none
-       ``IRQ_STATUS.LOA`` never set for that loss
+U13    LOA 1 then LOA 0 collapsed in a pending flag:      M    fixed later: ``IRQ_STATUS.LOA`` is set by the      ``loa_collapse``
+       ``IRQ_STATUS.LOA`` never set for that loss              highway bank's loss pulse, not by the event        (line-card)
 U14    The drop counting had no test                      M    ``ev_blocked``: 3 ms stall, LOST and UNDERRUN       ``ev_blocked``
                                                                accounted frame by frame against ``EQ_LOST`` and
                                                                OVERFLOW

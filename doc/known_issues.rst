@@ -35,11 +35,6 @@ Per-channel DMA command state          the DMA keeps each channel's pending comm
                                        tag, and its bus-error flag, in flops (about 7 k more in
                                        line-card), where a RAM would serve
 ``mdh_dma.sv`` size                    981 lines, past the 600-line split guide
-Clock stopped before its first word    a highway whose bit clock runs a few edges after reset and
-                                       stops before its first receive word is neither down nor
-                                       in CLK_LOSS (the watchdog is armed by the first word), so
-                                       it gets no down-lane stream and stops on its channels
-                                       wait for the clock. Found by reading; no test
 Receive reset, queued status write     a status write queued behind a drain when its channel's
                                        receive reset arrives is written after the reset or
                                        cancelled into an event hole (counted in ``EQ_LOST``),
@@ -54,9 +49,6 @@ OVERFLOW count in flight               an OVERFLOW write that gets ERR, or drops
                                        (design review U9)
 Dropped LOST or UNDERRUN               an event its source cannot keep is counted in ``EQ_LOST``
                                        and OVERFLOW only; no per-channel trace (U12)
-LOA pair collapsed                     a loss and a regain of alignment that meet in the
-                                       highway's pending flag leave the regain only, so
-                                       ``IRQ_STATUS.LOA`` is not set for that loss (U13)
 Shared flop FIFO drop                  ``mdh_fifo`` refuses a push when full even if it pops in
                                        the same cycle; for the LOST and UNDERRUN FIFOs such a
                                        push is counted lost where it could have been kept
