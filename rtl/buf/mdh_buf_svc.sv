@@ -20,7 +20,8 @@ module mdh_buf_svc
     logic error;
   } req_bits_t;
 
-  req_bits_t bits_q[NumChannels];
+  // Packed, so synthesis keeps it as flops: the reset clears every entry at once.
+  req_bits_t [NumChannels-1:0] bits_q;
   logic hold_valid_q;
   logic [ChanW-1:0] hold_chan_q;
   logic ctl_fire, req_solo;
@@ -138,9 +139,7 @@ module mdh_buf_svc
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      for (int i = 0; i < NumChannels; i++) begin
-        bits_q[i] <= '0;
-      end
+      bits_q <= '0;
     end else begin
       if (req_solo) begin
         bits_q[svc.req_chan] <= req_nxt;

@@ -33,8 +33,9 @@ module mdh_dma_flags
   output logic [1:0][NumChannels-1:0] err_bits_o
 );
   logic [1:0][NumChannels-1:0] err_q, halt_q, kick_q, berr_q;
-  dma_pend_e pend_q[2][NumChannels];
-  cmd_tag_t  ptag_q[2][NumChannels];
+  // Packed, so synthesis keeps them as flops: the reset clears every entry at once.
+  dma_pend_e [1:0][NumChannels-1:0] pend_q;
+  cmd_tag_t  [1:0][NumChannels-1:0] ptag_q;
 
   assign err_o      = err_q[dir_i][chan_i];
   assign halt_o     = halt_q[dir_i][chan_i];
@@ -51,12 +52,8 @@ module mdh_dma_flags
       halt_q <= '1;
       kick_q <= '0;
       berr_q <= '0;
-      for (int d = 0; d < 2; d++) begin
-        for (int c = 0; c < NumChannels; c++) begin
-          pend_q[d][c] <= PendNone;
-          ptag_q[d][c] <= '0;
-        end
-      end
+      pend_q <= {2 * NumChannels{PendNone}};
+      ptag_q <= '0;
     end else begin
       if (clr_err_i) begin
         err_q[dir_i][chan_i] <= 1'b0;
