@@ -74,6 +74,7 @@ File               Content
 ``linedown.py``    transmit line-down cases: fault placement, expected outcome
 ``txabort.py``     transmit aborts at one request near a frame's end
 ``hostmem.py``     stall windows, memory taken back, DMA-status reads, slave bound
+``enable.py``      ``CTRL.ENABLE`` cleared under traffic: bytes seen as 0xFF, line-down
 =================  ==============================================================
 
 ``dv/run.py`` runs them: ``selftest``; ``list --config <cfg>``; ``gen <case>
@@ -355,6 +356,24 @@ Conventions of the model where the plan leaves a choice:
   direction's ``DSTAT`` back to back until the command's CMD_DONE, each read
   with ``BUS_ERR`` 0 (no ERR is given); targets ``until_lines`` and
   ``until_reads``.
+- ``CTRL.ENABLE`` cleared under traffic (``enable_off``): ``CTRL`` is written,
+  ``EQ_EN`` kept, first at the pulse and again ``frames`` later, each read back,
+  with no waiting program line in the 400 us before. Receive: R0 issues every
+  byte as 0xFF while disabled (architecture.rst, Receive engine, Input), so the
+  model sets the words whose last bit comes between the writes to 0xFF; a word
+  ending 2.5 us before to 1 us after a write may fall either side, and the
+  timing variant takes the narrower span, so a frame open at the change ends
+  with ABORT and a ``prefix``. No frame boundary lies in such a word and no
+  receive command near a change (``CaseError``); after the change back the
+  channels hunt, so the frame then in flight is not delivered. Transmit:
+  requests have no ``line_ok`` (Transmit engine, Line down), so the frame in
+  flight ends like an underrun (abort on the line, UNDERRUN with its sent
+  number, written back) and the frames behind it start only after the change
+  back (``tx_not_before``); channels start at ``tx.start_frame``, which places
+  their frames within a line frame, a frame boundary within a line frame of
+  the change is refused, and there are no transmit commands. Every captured
+  transmit byte launched from three slots and 1 us after the first write to
+  the second is 0xFF on every highway (registers.rst, ``CTRL``).
 - Bit clock stopped before frame f (``clk_stops``): the highway is down from f
   and aligned again from f + 2 (CLK_LOSS forces the hunt; pulse at f + 1, good
   frame). Once CLK_LOSS is raised the down-lane stream runs the engines during
@@ -554,6 +573,8 @@ receive frame         ``len``, ``payload``, ``flags`` before it, ``share_zero``,
                       may drop, each written or counted (``loss_accounting``)
 ``tx_spread``         {chan, frame}: that transmit channel also on its slots of
                       every other highway from that frame; its line unchecked
+``enable_off``        [{hwy, frame, frames}]: ``CTRL.ENABLE`` = 0 at that pulse,
+                      1 again ``frames`` later (conventions above)
 ====================  ============================================================
 
 Bring-up (``bringup``, registers.rst, Bring-up): poll ``STATUS.INIT_BUSY`` = 0; ``EQ_BASE``,

@@ -343,6 +343,8 @@ def expand(name, config, raw=None):
         add_hw_reset(sc, rng)
     check_loss_accounting(sc)
     check_tx_spread(sc)
+    import enable       # it builds on this module, so it is loaded here
+    enable.expand(sc, spec)
     allocate_pools(sc)
     if spec.get('bus_err_random'):
         if sc.hw_reset:

@@ -480,6 +480,12 @@ def decode_rx(sc, lines, rx_cmds, shift=0.0, subst_alt=False, cuts=None, unsure=
         a = first * sc.S
         b = (first + sub.get('count', 1)) * sc.S
         buf[a:b] = b'\xff' * (b - a)
+    for sp in sc.rx_ff:
+        # CTRL.ENABLE = 0: R0 issues every byte as 0xFF (enable.py)
+        buf = seen[sp['hwy']]
+        a, b = sp['alt'] if subst_alt else sp['span']
+        b = min(b, len(buf))
+        buf[a:b] = b'\xff' * max(0, b - a)
     chans = set(c for c, o in sc.chans.items() if o['rx'] is not None)
     streams = demap(sc.rx_map, seen, chans)
     result = {}
@@ -1400,19 +1406,21 @@ class TxTimeline:
                              'cut': True})
         self._new_ring(t, frames)
 
-    def line_down(self, t_down, t_up):
+    def line_down(self, t_down, t_up, frames=2, why='clock stop'):
         """The highway's bit clock stops at t_down and the highway is aligned
         again from t_up. Once CLK_LOSS is raised the down-lane stream brings
         requests without line_ok during the stop (architecture, Down-lane
         stream), so the frame in flight ends like an underrun there: abort,
         UNDERRUN with its sent number, the frame counts as sent and is written
         back. The frames behind it start once line_ok is back. Returns the
-        UNDERRUN event or None."""
+        UNDERRUN event or None. frames: the margin to a frame boundary; why:
+        what takes the line down (CTRL.ENABLE = 0 does the same)."""
         self._commit(t_down)
-        m = margin_bits(self.cap, frame_at(self.cap, t_down))
+        m = margin_bits(self.cap, frame_at(self.cap, t_down), frames)
         for i, s, e in self.sched:
             if abs(s - t_down) < m or abs(e - t_down) < m:
-                raise CaseError('tx channel %d: clock stop near a frame boundary' % self.o['chan'])
+                raise CaseError('tx channel %d: %s near the start or end of frame %d'
+                                % (self.o['chan'], why, i))
         cur = self.in_flight(t_down)
         ev = None
         if cur:
@@ -1462,6 +1470,8 @@ def tx_expect(sc):
     import txabort
     txabort.apply(sc, timelines)
     events.extend(tx_clk_stops(sc, timelines, case_stops))
+    import enable
+    events.extend(enable.tx_apply(sc, timelines))
     stops = {}      # per channel its latest stop
     held = {}       # per channel the latest time a command was held behind a stop to
     for cmd in sc.cmds:
@@ -1755,11 +1765,14 @@ def synth_tx_stream(sc, tl, nbits):
 
     mf = tl.mf
     prev_end_closed = False
-    for it in tl.out:
+    for n, it in enumerate(tl.out):
         s = it['s']
         if prev_end_closed and len(w) >= s - 8 * (mf - 1) - 8:
             w.flags(mf - 1)
         else:
+            if n and tl.out[n - 1]['kind'] == 'abort' and not ones_idle and len(w) < s - 8 * mf:
+                # after a cut the line idles in ones: the frame starts at s, not before
+                w.ones((s - 8 * mf - len(w)) % 8)
             idle_to(s - 8 * mf)
             w.flags(mf)
         if 'cut_bits' in it:

@@ -3,6 +3,7 @@
 # event-queue model that fills in expected register reads.
 import math
 
+import enable
 import hostmem
 from cases import CaseError, pulse_us, reset_us
 from expect import OPS, DIRS, EV_CMD_DONE, EV_LOA, EV_CLK_LOSS, EV_TXF_UFL, EV_MAP_SWAPPED, \
@@ -670,6 +671,7 @@ def build(sc, rx_rings, tx_timelines, events):
     for item in sc.prog:
         g = groups.at(item.get('hwy', 0), item['frame'])
         g['lines'].extend(('EVQ', line) for line in item['lines'])
+    enable.program(sc, groups)
     for ev in sc.events_extra:
         # an INFO given as a list: the values allowed, null for an event that may be missing
         info = tuple(ev[3]) if isinstance(ev[3], list) else ev[3]
@@ -701,6 +703,8 @@ def build(sc, rx_rings, tx_timelines, events):
         raise CaseError('setup takes about %.0f us, more than the lead-in' % now)
     prog.lines.append('# timed actions (frame pulses counted from 0)')
     for g in ordered:
+        if g.get('enable'):
+            enable.check_timing(sc, g, now, ordered)
         now = max(now, pulse_us(sc, g['h'], g['f'])) + (sc.settle_us if g['settle'] else 0)
         now += line_cost(x for x in g['lines'] if isinstance(x, str))
         if g['settle'] and now > pulse_us(sc, g['h'], g['f']) + 125.0 * (sc.S - 2) / sc.S:

@@ -269,6 +269,21 @@ def compare_tx_cut(c, frames, cuts, not_before, fails):
                          'channel not yet back)' % (c, n, frames[n].first, bit))
 
 
+def compare_tx_ones(h, line, spans, S, fails):
+    """While CTRL.ENABLE = 0 every transmit slot sends all ones (registers.rst, CTRL): the
+    captured bytes of each span [lo, hi) are 0xFF."""
+    for lo, hi in spans:
+        if line is None or len(line) < hi:
+            fails.append('highway %d: no captured transmit line up to frame %d' % (h, hi // S))
+            continue
+        bad = [k for k in range(lo, hi) if line[k] != 0xFF]
+        if bad:
+            k = bad[0]
+            fails.append('highway %d frame %d slot %d: transmit byte %02x while CTRL.ENABLE = 0, '
+                         'expected ff (%d of %d bytes from frame %d slot %d not ff)'
+                         % (h, k // S, k % S, line[k], len(bad), hi - lo, lo // S, lo % S))
+
+
 def compare_tx_bounded(c, exp, got, bound, fails):
     """A channel that got ERR: the first m expected frames, lo <= m <= hi, then an underrun
     abort where the bound allows (abort_at) or needs it (abort_need). Returns (m, abort)."""
@@ -824,6 +839,8 @@ def check(case, rundir, write_decoded=True, parts=('rx', 'tx', 'events', 'figure
             if cuts or not_before:
                 compare_tx_cut(c, list(hdlc.decode_fast(streams.get(c, []))), cuts, not_before,
                                fails)
+        for h, spans in sorted(info.get('tx_ones', {}).items()):
+            compare_tx_ones(int(h), lines.get(int(h)), spans, info['S'], fails)
         if 'tx_wb' in info:
             wb_n = compare_tx_wb(info, out, fails, {c: m for c, (m, _) in tx_res.items()})
     fence = fence_holes(info, ring_n, wb_n)

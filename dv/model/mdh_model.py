@@ -4,6 +4,7 @@ import json
 import os
 
 import cases
+import enable
 import expect
 import hostmem
 import hostprog
@@ -46,12 +47,13 @@ def model(name, config, raw=None):
         expect.restart_gap(sc, intents)
     hostmem.check_windows(sc, intents, timelines)
     rx_cmds = expect.resolve_rx_cmds(sc, intents)
+    enable.check_rx(sc, intents, rx_cmds)
     cuts = {}
     unsure = {}
     decoded, streams = expect.decode_rx(sc, line, rx_cmds, cuts=cuts, unsure=unsure)
     alt = None
     # timing variant: aborts cut frames later, commands behind a stop start later
-    if sc.rx_substitute or any(op in ('abort', 'stop') for v in rx_cmds.values()
+    if sc.rx_substitute or sc.rx_ff or any(op in ('abort', 'stop') for v in rx_cmds.values()
                                for _, op, _ in v):
         alt, _ = expect.decode_rx(sc, line, rx_cmds, shift=0.25, subst_alt=True)
     rings, rx_events = expect.rx_expect(sc, decoded, alt, cuts, unsure)
@@ -152,7 +154,7 @@ def write(g, outdir):
         # FRAME_DONEs fenced on failed or cancelled writes: more holes (check_fence_figures)
         info['ev_fence'] = sc.ev_fence
         info['bus_error_count'] = len(sc.bus_errors)
-    if sc.underruns or sc.line_downs or sc.bus_errors or sc.tx_abort_at:
+    if sc.underruns or sc.line_downs or sc.bus_errors or sc.tx_abort_at or sc.enable_off:
         # transmit write-backs (out/status_wr.txt 't' lines): every frame sent or
         # aborted by underrun returns its descriptor, in ring order, OWN = 0 and
         # bits [30:24] = 0 (only byte 3 is written)
@@ -160,12 +162,15 @@ def write(g, outdir):
             raise cases.CaseError('checked write-backs and an abort and reset back to back')
         info['tx_wb'] = {str(c): [it['index'] for it in tl.out if it['wb']]
                          for c, tl in sorted(g.timelines.items())}
-    if sc.line_downs or sc.tx_abort_at:
+    if sc.line_downs or sc.tx_abort_at or sc.enable_off:
         # frames cut by a line loss or an abort command (frame number on the
         # line, first bit after its opening flag, octets before the abort) and
         # frames that must not start before a channel bit (line or channel back)
         info['tx_cut'] = {str(c): v for c, v in sorted(sc.tx_cut.items())}
         info['tx_not_before'] = {str(c): v for c, v in sorted(sc.tx_not_before.items())}
+    if sc.tx_ones:
+        # line bytes sent while CTRL.ENABLE = 0: all ones on every slot (registers.rst, CTRL)
+        info['tx_ones'] = {str(h): v for h, v in sorted(sc.tx_ones.items())}
     if sc.underruns:
         # an underrun's abort follows the octets that were in the pool: 4 * word
         info['tx_abort_prefix'] = {
@@ -221,7 +226,7 @@ def targets(g):
     t = dict(g.sc.targets)
     for key, rule in hostmem.targets(g).items():
         t.setdefault(key, rule)
-    if g.sc.underruns or g.sc.line_downs:
+    if g.sc.underruns or g.sc.line_downs or g.sc.enable_off:
         n = sum(1 for ev in g.events if ev[0] == expect.EV_UNDERRUN)
         t.setdefault('underrun', '==%d' % n)
     if g.sc.underruns:

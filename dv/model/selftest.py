@@ -10,6 +10,7 @@ import traceback
 import zlib
 
 import cases
+import enable
 import expect
 import hdlc
 import hostmem
@@ -1130,6 +1131,9 @@ def emulate(g, rundir, extra_frames=16):
                 fh.write('%d %d %d %04x\n' % (ev[0], ev[1], ev[2], info))
             k += 1
     lines, streams = expect.synth_tx_lines(sc, g.timelines, sc.nframes + extra_frames)
+    for h, spans in sc.tx_ones.items():
+        for a, b in spans:
+            lines[h][a:b] = b'\xff' * (b - a)      # CTRL.ENABLE = 0: all ones on the line
     for h in range(sc.H):
         write_hex(os.path.join(out, 'txline_hwy%d.hex' % h), lines[h])
     with open(os.path.join(out, 'figures.txt'), 'w') as fh:
