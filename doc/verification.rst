@@ -1122,6 +1122,12 @@ Test                        What it shows                                       
                             channels, ``CTRL.ENABLE`` = 1 last; traffic in both directions
                             exact
 ``bringup_enable_first``    ``CTRL.ENABLE`` = 1 before channels and maps; traffic exact     bring-up
+``enable_toggle``           ``CTRL.ENABLE`` cleared in mid-frame for 36 line frames, more   ``CTRL.ENABLE`` (T4, T5)
+                            than a frame of the slowest channel, under back-to-back frames
+                            both ways, with a receive stop and a map swap while disabled:
+                            open receive frames end with ABORT, none opens, transmit
+                            frames in flight abort with UNDERRUN, written back, all ones
+                            on every transmit slot; the stop done; later frames exact
 ``tx_underrun``             a host read in one superchannel frame held 400 us: that frame   transmit underrun
                             aborted, one UNDERRUN (its sent number), written back; every
                             other frame of every channel and direction exact

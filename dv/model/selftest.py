@@ -788,6 +788,94 @@ def tx_clk_stop_expectation():
 
 
 @test
+def enable_toggle_expectation():
+    # CTRL.ENABLE cleared for longer than any frame: on receive the frame open at the change
+    # ends with ABORT after a prefix of its octets, none opens while disabled, the one open
+    # when ENABLE is set again is not delivered; each transmit channel aborts its frame in
+    # flight (UNDERRUN with its sent number, written back) and starts none before ENABLE is
+    # back; the receive stop during it completes at once; the CTRL writes come first at their
+    # pulses; a change near a transmit or receive frame boundary is refused; the check catches
+    # a byte other than ones on the line while disabled
+    for config in ('minimal', 'linecard'):
+        g = mdh_model.model('enable_toggle', config)
+        sc = g.sc
+        ev, = sc.enable_off
+        span = {sp['hwy']: sp['span'] for sp in sc.rx_ff}
+        longest = 0.0
+        for c, its in sorted(g.intents.items()):
+            cap, h = sc.rx_cap[c], sc.rx_hwy[c]
+            off, on = (enable.chan_bits_before(sc, sc.rx_map, cap, c, h, b) for b in span[h])
+            cut, = [it for it in its if it['start'] < off <= it['end']]
+            late, = [it for it in its if it['start'] < on <= it['end']]
+            ring = g.rings[c][-1]
+            before = [it for it in its if it['end'] < off]
+            assert [e['end'] for e in ring[:len(before)]] == [it['end'] for it in before], c
+            e = ring[len(before)]
+            assert e['status'] >> 17 & 1 and cut['want'][1].startswith(e['data']), c
+            assert not any(off + 16 < x['end'] <= on for x in ring), c
+            assert late['end'] not in [x['end'] for x in ring], c
+            longest = max([longest] + [expect.frame_time(cap, it['end']) -
+                                       expect.frame_time(cap, it['start']) for it in its])
+        for c, tl in sorted(g.timelines.items()):
+            kinds = [it['kind'] for it in tl.out]
+            assert kinds.count('abort') == 1 and all(it['wb'] for it in tl.out), (c, kinds)
+            k = kinds.index('abort')
+            assert [x[:4] for x in g.events if x[0] == expect.EV_UNDERRUN and x[2] == c] == \
+                [(expect.EV_UNDERRUN, 1, c, k)], c
+            assert sc.tx_not_before[c] == [[k + 1, sc.tx_not_before[c][0][1]]]
+            assert all(it['s'] >= sc.tx_not_before[c][0][1] for it in tl.out[k + 1:]), c
+            longest = max([longest] + [expect.frame_time(tl.cap, it['e']) -
+                                       expect.frame_time(tl.cap, it['s']) for it in tl.out])
+        assert ev['f_on'] - ev['f_off'] > longest, longest
+        stop, start = sc.cmds
+        assert ev['f_off'] < stop['frame'] < ev['f_on'] < start['frame'] and \
+            stop['result'] == 0 and stop['done_f'] == stop['frame']
+        assert all(ev['f_off'] < f < ev['f_on'] for f, _, _ in sc.changes)
+        for f, val in ((ev['f_off'], 2), (ev['f_on'], 3)):
+            i = g.prog.index('F 0 %d' % f)
+            assert g.prog[i + 1] == 'W 0000c %08x' % val, g.prog[i:i + 3]
+    raw = cases.load_raw('enable_toggle')
+    sc = cases.expand('enable_toggle', 'minimal', raw)
+    tl = expect.tx_expect(sc)[0][0]
+    f = expect.frame_at(tl.cap, tl.out[1]['s'])         # channel 0: a frame starts there
+    bad = cases.load_raw('enable_toggle')
+    bad['enable_off'][0]['frame'] = f
+    try:
+        expect.tx_expect(cases.expand('enable_toggle', 'minimal', bad))
+    except cases.CaseError as e:
+        assert 'CTRL.ENABLE cleared near' in str(e), e
+    else:
+        raise AssertionError('ENABLE cleared at a transmit frame start not refused')
+    g = mdh_model.model('enable_toggle', 'minimal')
+    sc = g.sc
+    c = 2
+    (a, _), _ = sc.enable_off[0]['bands'][sc.rx_hwy[c]]
+    intents = {c: [dict(g.intents[c][0], end=enable.chan_bits_before(
+        sc, sc.rx_map, sc.rx_cap[c], c, sc.rx_hwy[c], a))]}
+    try:
+        enable.check_rx(sc, intents, {})
+    except cases.CaseError as e:
+        assert 'where CTRL.ENABLE is cleared' in str(e), e
+    else:
+        raise AssertionError('a receive frame ending at the change not refused')
+    tmp = tempfile.mkdtemp(prefix='mdh_selftest_')
+    try:
+        g = mdh_model.generate('enable_toggle', 'minimal', tmp)
+        emulate(g, tmp)
+        ok, text = mdh_check.check('enable_toggle', tmp)
+        assert ok, text
+        h, spans = sorted(g.sc.tx_ones.items())[0]
+        path = os.path.join(tmp, 'out', 'txline_hwy%d.hex' % h)
+        line = read_hex(path)
+        line[(spans[0][0] + spans[0][1]) // 2] = 0x7E
+        write_hex(path, line)
+        ok, text = mdh_check.check('enable_toggle', tmp, write_decoded=False, parts=('tx',))
+        assert not ok and 'while CTRL.ENABLE = 0' in text[0], text
+    finally:
+        shutil.rmtree(tmp, ignore_errors=True)
+
+
+@test
 def clk_stop_first_word_expectation():
     # highway 1's clock stops before its first receive word: frame pulses after it carry
     # the stop, the framer gets the bit, CLK_LOSS 1 then 0 and an optional LOA(1) before
