@@ -165,9 +165,9 @@ T2     Commands waiting behind a pending stop fill the    H    per channel and d
        ``CMD`` writes for good                                 waits for another channel
 T3     ``MAP_SWAP`` for a highway without a clock never   H    swaps complete on the down-lane stream's frame     ``fp_faults``
        completes: bring-up hangs, its shadow is locked         starts (T1)
-T4     Receive stop while ``ENABLE`` = 0 never completes  H    while disabled, mapped bytes are issued as 0xFF    ``bringup_enable_last``
-       (bytes issued as unmapped: no flag, no abort)           (map and swaps unchanged): open frames abort
-T5     Frames spliced across a disabled interval; a       H    same fix: cut frames close with ABORT, channels    none yet (known issue)
+T4     Receive stop while ``ENABLE`` = 0 never completes  H    while disabled, mapped bytes are issued as 0xFF    ``bringup_enable_last``,
+       (bytes issued as unmapped: no flag, no abort)           (map and swaps unchanged): open frames abort       ``enable_toggle``
+T5     Frames spliced across a disabled interval; a       H    same fix: cut frames close with ABORT, channels    ``enable_toggle``
        tail fragment delivered as a frame                      hunt after re-enable
 T6     After a clock returns, one word of frozen and new  M    real words during CLK_LOSS are dropped except one  bank checker
        bits passes as aligned data                             with ``aligned`` = 0, which clears it; the one

@@ -27,10 +27,6 @@ Transmit commit at retire              an older transmit read's commit at retire
                                        that younger burst then fails, its first word reaches the
                                        pool. Only the failing channel is affected, and it needs
                                        a reset anyway. Found by reading; no test
-``ENABLE`` toggled under traffic       receive frames open when ``CTRL.ENABLE`` goes to 0 close
-                                       with ABORT by design (design review T4, T5); no top-level
-                                       case toggles ``ENABLE`` with frames open (the model has
-                                       no support for it), so this is untested
 Per-channel DMA command state          the DMA keeps each channel's pending command step and
                                        tag, and its bus-error flag, in flops (about 7 k more in
                                        line-card), where a RAM would serve
