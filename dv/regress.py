@@ -16,8 +16,8 @@ BUILD = os.path.join(ROOT, "build")
 VERILATOR = ["verilator", "--binary", "--timing", "--timescale", "1ns/1ps", "-Wno-fatal",
              "-Wno-lint", "-Wno-style", "--assert"]
 
-# Unit testbenches: (name, top module, file list, configuration, runs); a run is a seed, or
-# (seed, "more plusargs").
+# Unit testbenches: (name, top module, file list, configuration, runs[, Verilator options]);
+# a run is a seed, or (seed, "more plusargs"); the options build a variant, e.g. a parameter.
 DMA_LAT0 = "+ack_min=0 +ack_max=0"  # each beat answered in its accepting clock unless one is due
 # mixed latencies answer few beats in their accepting clock: longer runs reach the 1,000 checked
 DMA_MIX = "+ack_min=0 +ack_max=3 +rx_frames=120 +tx_frames=72"
@@ -33,6 +33,9 @@ UNITS = [
       (12, DMA_DROP + " " + DMA_LAT0 + " +stall=0.1")]),
     ("unit_hwy_linecard", "tb_mdh_hwy", "dv/unit/hwy/tb.f", "linecard", [1, 2]),
     ("unit_hwy_minimal", "tb_mdh_hwy", "dv/unit/hwy/tb.f", "minimal", [3]),
+    ("unit_hwy_txoff_linecard", "tb_mdh_hwy", "dv/unit/hwy/tb.f", "linecard", [1, 2],
+     ["-GTxOff=1"]),
+    ("unit_hwy_txoff_minimal", "tb_mdh_hwy", "dv/unit/hwy/tb.f", "minimal", [3], ["-GTxOff=1"]),
     ("unit_tsmap_linecard", "tb_mdh_tsmap", "dv/unit/tsmap/tb.f", "linecard", [1]),
     ("unit_tsmap_minimal", "tb_mdh_tsmap", "dv/unit/tsmap/tb.f", "minimal", [2]),
     ("unit_regs_linecard", "tb_mdh_regs", "dv/unit/regs/tb.f", "linecard", [1, 2]),
@@ -83,11 +86,12 @@ def run(cmd, log, cwd=ROOT, timeout=1800):
             return 124
 
 
-def build(name, top, filelists, jobs):
+def build(name, top, filelists, jobs, opts=()):
     """Verilate one testbench; returns the simulator path or None."""
     mdir = os.path.join(BUILD, name, "obj")
     os.makedirs(mdir, exist_ok=True)
-    cmd = VERILATOR + ["-j", str(jobs), "--top-module", top, "--Mdir", mdir, "-o", "simv"]
+    cmd = VERILATOR + list(opts) + ["-j", str(jobs), "--top-module", top, "--Mdir", mdir,
+                                    "-o", "simv"]
     for fl in filelists:
         cmd += ["-f", fl]
     rc = run(cmd, os.path.join(BUILD, name, "build.log"))
@@ -158,24 +162,25 @@ def main():
 
     # Build every simulator in parallel (each Verilator run uses a few jobs), then run.
     builds = []
-    for name, top, flist, cfg, runs in units:
+    for name, top, flist, cfg, runs, *opts in units:
         if cfg in configs and os.path.exists(os.path.join(ROOT, flist)):
-            builds.append((name, top, ["rtl/mdh_%s.f" % cfg, "rtl/mdh_sva.f", flist]))
+            builds.append((name, top, ["rtl/mdh_%s.f" % cfg, "rtl/mdh_sva.f", flist],
+                           opts[0] if opts else []))
     tops = []
     for cfg in configs:
         cases = args.cases.split() if args.cases else list_cases(cfg)
         if cases:
             tops.append((cfg, cases))
             builds.append(("tb_" + cfg, "tb_mdh_top",
-                           ["rtl/mdh_%s.f" % cfg, "rtl/mdh_sva.f", "dv/tb/tb.f"]))
+                           ["rtl/mdh_%s.f" % cfg, "rtl/mdh_sva.f", "dv/tb/tb.f"], []))
     per = max(2, args.jobs // 3)
     with cf.ThreadPoolExecutor(max_workers=3) as ex:
         sims = dict(zip([b[0] for b in builds],
-                        ex.map(lambda b: build(b[0], b[1], b[2], per), builds)))
+                        ex.map(lambda b: build(b[0], b[1], b[2], per, b[3]), builds)))
 
     # Unit tests.
     unit_jobs = []
-    for name, top, flist, cfg, runs in units:
+    for name, top, flist, cfg, runs, *_ in units:
         if name not in sims:
             continue
         for r in runs:
