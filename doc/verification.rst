@@ -450,7 +450,8 @@ Key                   Meaning
 ``host``              ``stall``, ``ack_min`` (0: the answer in the accepting clock),
                       ``ack_max``, ``err_mode`` (``answer-all`` or ``drop``);
                       ``ring`` (entries of every ring, a power of two),
-                      ``tx_given`` (transmit frames given at a time),
+                      ``tx_given`` (transmit frames given at a time; default
+                      ``ring``),
                       ``service_cycles`` (host service period)
 ``load_window``       mark the loaded window and measure over it (figures)
 ``drain_us``          drain after ``E`` (default 2,000)

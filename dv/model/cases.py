@@ -184,11 +184,11 @@ def expand(name, config, raw=None):
     # host rings of a fixed size, refilled by the host service every service_cycles: every
     # receive descriptor given, tx_given transmit frames at a time
     sc.ring = host.get('ring')
-    sc.tx_given = host.get('tx_given')
+    sc.tx_given = host.get('tx_given', sc.ring)     # default: the whole ring
     sc.service_cycles = host.get('service_cycles', 0)
     if sc.ring is not None:
         if sc.ring not in [1 << k for k in range(1, 13)] or \
-                not 1 <= (sc.tx_given or sc.ring) <= sc.ring:
+                not isinstance(sc.tx_given, int) or not 1 <= sc.tx_given <= sc.ring:
             raise CaseError('host: ring 2..4096 (a power of two), 1 <= tx_given <= ring')
     sc.load_window = bool(spec.get('load_window', False))
     sc.window_us = None         # the loaded window, once the frames are placed

@@ -1094,6 +1094,21 @@ def event_queue_model():
     assert q.prod == 17 and q.lost == 0
 
 
+@test
+def host_ring_tx_given_default():
+    # a host ring without tx_given gives the whole transmit ring at the setup and the
+    # host service the rest, as tx_given = ring does
+    raw = cases.load_raw('tx_thresh_unit1')
+    assert raw['host']['tx_given'] == raw['host']['ring']
+    del raw['host']['tx_given']
+    g = mdh_model.model('tx_thresh_unit1', 'minimal', raw)
+    ref = mdh_model.model('tx_thresh_unit1', 'minimal')
+    assert g.sc.tx_given == g.sc.ring
+    assert any(d == 't' for d, _, _, _, _ in g.layout['feed'])
+    assert g.layout['feed'] == ref.layout['feed'] and g.prog == ref.prog
+    check_program(g)
+
+
 # --- cases ---------------------------------------------------------------------------
 
 def emulate(g, rundir, extra_frames=16):
