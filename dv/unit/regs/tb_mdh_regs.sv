@@ -179,7 +179,8 @@ module tb_mdh_regs;
     .out(tx_tok_done)
   );
   tb_regs_cpl #(
-    .data_t(dma_cmd_t)
+    .data_t (dma_cmd_t),
+    .Replace(1'b1)
   ) u_dma (
     .clk_i(clk),
     .rst_ni(rst_n),
@@ -280,13 +281,18 @@ module tb_mdh_regs;
   // runs ends that stop and the held command the same way; otherwise it is held, or,
   // with one held already, refused at once (RESULT 2). A held command starts when the
   // running one is done. A kick is never held: its DMA step and its CMD_DONE (RESULT 0)
-  // come at once, outside the order. Steps follow each command's plan, each after the
-  // previous completed; CMD_DONE of start, stop, abort and reset come in command order,
-  // RESULT 0 only once every step completed, RESULT 1 only for a command a later reset or
-  // abort ended. The executor applies events in the order it picks them (E0: the
-  // handshakes on its ports), so the running and the held command are modelled in that
-  // order: a completion picked before a command counts for it, though it is applied a
-  // few cycles after the command was taken.
+  // come at once, outside the order. CMD_DONE of start, stop, abort and reset come in
+  // command order, RESULT 0 only once every step completed, RESULT 1 only for a command
+  // a later reset or abort ended. The executor applies events in the order it picks them
+  // (E0: engine completions, DMA completions, launches, commands, each a handshake on
+  // its ports or its launch FIFOs), so the running and the held command are modelled in
+  // that order: a completion picked before a command counts for it, though it is applied
+  // a few cycles after the command was taken.
+  // Steps: a launch (the channel's turn in its direction's launch FIFO, observed at the
+  // FIFO's pop) sends the running command's next step, which needs the previous one
+  // completed; the step reaches its units in launch order, with the command's tag, even
+  // if a reset or abort ends the command meanwhile. An ended command launches nothing
+  // more and its completions are dropped, so it never advances.
   localparam int MaxCmd = 4096;
   localparam int ResDone = 0;
   localparam int ResEnded = 1;
@@ -295,8 +301,10 @@ module tb_mdh_regs;
   bit c_dir[MaxCmd];
   int c_chan[MaxCmd];
   plan_t c_plan[MaxCmd];
+  bit [2:0] c_launched[MaxCmd];
   bit [2:0] c_tok_iss[MaxCmd], c_dma_iss[MaxCmd], c_tok_cpl[MaxCmd], c_dma_cpl[MaxCmd];
-  bit c_posted[MaxCmd], c_started[MaxCmd], c_ended[MaxCmd], c_refused[MaxCmd];
+  bit c_posted[MaxCmd], c_ended[MaxCmd], c_refused[MaxCmd];
+  int c_tag[MaxCmd];  // the tag its steps carry, -1 until its first step is seen
   int c_res[MaxCmd];
   longint c_take_t[MaxCmd], c_post_t[MaxCmd];
   int n_cmd = 0;
@@ -306,8 +314,9 @@ module tb_mdh_regs;
   int run_id[2048];  // the executor's running command, -1 none
   int held_id[2048];  // its held command, -1 none
   int kq[2048][$];  // open kicks
-  int endq[2048][$];  // ended (RESULT 1 posted): a step launched before the end may still go
-  int tokf[2048][$];
+  int exp_tok[2048][$];  // steps launched, not yet at their unit (id*4 + step), in order
+  int exp_dma[2048][$];
+  int tokf[2048][$];  // steps at their unit, not yet completed
   int dmaf[2048][$];
 
   initial begin
@@ -330,70 +339,99 @@ module tb_mdh_regs;
     return 1;
   endfunction
 
-  function automatic bit any_issued(int id);
-    return c_tok_iss[id] != 0 || c_dma_iss[id] != 0;
-  endfunction
-
-  // id*4 + step if the item is command id's next step of that unit, else -1.
-  function automatic int next_step(int id, bit is_dma, int op);
-    int s0;
-    s0 = -1;
-    for (int s = 0; s < c_plan[id].n; s++) begin
-      if (s0 < 0 && (is_dma ? (c_plan[id].dma[s] != 0 && !c_dma_iss[id][s])
-                            : (c_plan[id].tok[s] && !c_tok_iss[id][s])))
-        s0 = s;
-    end
-    if (s0 < 0) return -1;
-    for (int s = 0; s < s0; s++) if (!step_done(id, s)) return -1;
-    if ((is_dma ? c_plan[id].dma[s0] : int'(c_op[id])) != op) return -1;
-    return id * 4 + s0;
-  endfunction
-
-  // Which command an issued item belongs to: the first open command that has started and
-  // whose next step it is. A started command may be passed over only if it is complete
-  // (it posts soon) or ended; a held command thus starts only after the running one is
-  // done. A step of an ended command may still go out (architecture.rst, Commands: the
-  // unit takes the newer step over it, its completion is dropped), but only the step it
-  // had reached; a command ended while held never launches a step.
-  function automatic int attribute(bit is_dma, int key, int op);
-    if (is_dma && op == int'(DmaKick)) begin
-      foreach (kq[key][k]) if (!c_dma_iss[kq[key][k]][0]) return kq[key][k] * 4;
-      return -1;
-    end
-    foreach (chq[key][k]) begin
-      int id, it;
-      id = chq[key][k];
-      if (!c_started[id]) continue;
-      it = next_step(id, is_dma, op);
-      if (it >= 0) return it;
-      if (!(all_done(id) || c_ended[id])) break;
-    end
-    foreach (endq[key][k]) begin
-      int it;
-      if (!c_started[endq[key][k]]) continue;
-      it = next_step(endq[key][k], is_dma, op);
-      if (it >= 0) return it;
-    end
-    return -1;
-  endfunction
-
   function automatic void dump_key(int key);
     foreach (chq[key][k]) begin
       int id;
       id = chq[key][k];
       $display(
-          "  id %0d op %0d take %0d ended %0d refused %0d tok_iss %b tok_cpl %b dma_iss %b dma_cpl %b",
-          id, c_op[id], c_take_t[id], c_ended[id], c_refused[id], c_tok_iss[id], c_tok_cpl[id],
-          c_dma_iss[id], c_dma_cpl[id]);
+          "  id %0d op %0d take %0d tag %0d ended %0d refused %0d launched %b tok_iss %b tok_cpl %b dma_iss %b dma_cpl %b",
+          id, c_op[id], c_take_t[id], c_tag[id], c_ended[id], c_refused[id], c_launched[id],
+          c_tok_iss[id], c_tok_cpl[id], c_dma_iss[id], c_dma_cpl[id]);
     end
     foreach (kq[key][k]) $display("  kick id %0d take %0d", kq[key][k], c_take_t[kq[key][k]]);
-    $display("  running id %0d, held id %0d", run_id[key], held_id[key]);
+    $display("  running id %0d, held id %0d, %0d token and %0d DMA steps launched not yet issued",
+             run_id[key], held_id[key], exp_tok[key].size(), exp_dma[key].size());
+  endfunction
+
+  // The launch of the running command's next step.
+  function automatic void launch(int key);
+    int id, s;
+    id = run_id[key];
+    if (id < 0) begin
+      fail($sformatf("launch on dir %0d chan %0d with no command running", key >> 10, key & 1023));
+      return;
+    end
+    s = 0;
+    while (s < c_plan[id].n && c_launched[id][s]) s++;
+    if (s >= c_plan[id].n) begin
+      fail($sformatf(
+           "launch on dir %0d chan %0d: command %0d has no step left", key >> 10, key & 1023, id));
+      dump_key(key);
+      return;
+    end
+    for (int p = 0; p < s; p++) begin
+      if (!step_done(id, p)) begin
+        fail($sformatf(
+             "launch on dir %0d chan %0d: step %0d before step %0d completed",
+             key >> 10,
+             key & 1023,
+             s,
+             p
+             ));
+        dump_key(key);
+        return;
+      end
+    end
+    c_launched[id][s] = 1;
+    if (c_plan[id].tok[s]) exp_tok[key].push_back(id * 4 + s);
+    if (c_plan[id].dma[s] != 0) exp_dma[key].push_back(id * 4 + s);
+  endfunction
+
+  // A step's token or DMA command at its unit: the next launched one, with its op and tag.
+  function automatic int issued(bit is_dma, int key, int op, int tag);
+    int it, id, exp_op;
+    string what;
+    what = "token";
+    if (is_dma) what = "DMA";
+    if (is_dma && op == int'(DmaKick)) begin
+      foreach (kq[key][k]) if (!c_dma_iss[kq[key][k]][0]) return kq[key][k] * 4;
+      return -1;
+    end
+    if ((is_dma ? exp_dma[key].size() : exp_tok[key].size()) == 0) return -1;
+    it = is_dma ? exp_dma[key].pop_front() : exp_tok[key].pop_front();
+    id = it / 4;
+    exp_op = is_dma ? c_plan[id].dma[it%4] : int'(c_op[id]);
+    if (op != exp_op)
+      fail($sformatf(
+           "%s op %0d dir %0d chan %0d, the launched step has op %0d",
+           what,
+           op,
+           key >> 10,
+           key & 1023,
+           exp_op
+           ));
+    if (c_tag[id] < 0) c_tag[id] = tag;
+    else if (c_tag[id] != tag)
+      fail($sformatf(
+           "%s op %0d dir %0d chan %0d tag %0d, its command's steps carry tag %0d",
+           what,
+           op,
+           key >> 10,
+           key & 1023,
+           tag,
+           c_tag[id]
+           ));
+    return it;
   endfunction
 
   int trace_key = -1;
   initial void'($value$plusargs("trace_key=%d", trace_key));
   always @(posedge clk) begin
     if (rst_n && trace_key >= 0) begin
+      if (u_cmd.take_lq_rx && ckey(0, int'(u_cmd.lq_rx_chan)) == trace_key)
+        $display("T@%0d launch", cycle);
+      if (u_cmd.take_lq_tx && ckey(1, int'(u_cmd.lq_tx_chan)) == trace_key)
+        $display("T@%0d launch", cycle);
       if (rx_tok.valid && rx_tok.ready && ckey(
               rx_tok.data.dir, int'(rx_tok.data.chan)
           ) == trace_key)
@@ -425,6 +463,24 @@ module tb_mdh_regs;
 
   always @(posedge clk) begin
     if (rst_n) begin
+      // DMA steps the DMA model dropped because a newer step replaced them.
+      while (u_dma.replaced.size() != 0) begin
+        dma_cmd_t r;
+        int key, at;
+        r   = u_dma.replaced.pop_front();
+        key = ckey(r.dir, int'(r.chan));
+        at  = -1;
+        foreach (dmaf[key][k]) begin
+          int it;
+          it = dmaf[key][k];
+          if (at < 0 && c_plan[it/4].dma[it%4] == int'(r.op) && c_tag[it/4] == int'(r.tag)) at = k;
+        end
+        if (at < 0) fail($sformatf("replaced DMA op %0d tag %0d not outstanding", r.op, r.tag));
+        else dmaf[key].delete(at);
+      end
+      // Launches (the executor's pops of its launch FIFOs, observed only).
+      if (u_cmd.take_lq_rx) launch(ckey(0, int'(u_cmd.lq_rx_chan)));
+      if (u_cmd.take_lq_tx) launch(ckey(1, int'(u_cmd.lq_tx_chan)));
       // Issued items.
       for (int d = 0; d < 2; d++) begin
         bit   v;
@@ -435,7 +491,7 @@ module tb_mdh_regs;
           int key, it;
           key = ckey(t.dir, int'(t.chan));
           if (t.dir != d[0]) fail("token on the wrong engine");
-          it = attribute(0, key, int'(t.op));
+          it = issued(0, key, int'(t.op), int'(t.tag));
           if (it < 0) begin
             fail($sformatf("unexpected token op %0d dir %0d chan %0d", t.op, t.dir, t.chan));
             dump_key(key);
@@ -448,7 +504,7 @@ module tb_mdh_regs;
       if (dma_cmd.valid && dma_cmd.ready) begin
         int key, it;
         key = ckey(dma_cmd.data.dir, int'(dma_cmd.data.chan));
-        it  = attribute(1, key, int'(dma_cmd.data.op));
+        it  = issued(1, key, int'(dma_cmd.data.op), int'(dma_cmd.data.tag));
         if (it < 0) begin
           fail($sformatf(
                "unexpected DMA op %0d dir %0d chan %0d",
@@ -545,7 +601,6 @@ module tb_mdh_regs;
                  e.chan
                  ));
           void'(chq[key].pop_front());
-          if (res == ResEnded) endq[key].push_back(id);
         end
         if (id >= 0) begin
           c_posted[id] = 1;
@@ -577,13 +632,17 @@ module tb_mdh_regs;
             fail("completion without an item");
           else begin
             it = (u < 2) ? tokf[key].pop_front() : dmaf[key].pop_front();
+            if (op != ((u < 2) ? int'(c_op[it/4]) : c_plan[it/4].dma[it%4]))
+              fail($sformatf(
+                   "completion op %0d out of order on dir %0d chan %0d", op, key >> 10, key & 1023
+                   ));
             if (u < 2) c_tok_cpl[it/4][it%4] = 1;
             else c_dma_cpl[it/4][it%4] = 1;
             // The running command's last completion: it posts, and the held one starts.
+            // One of an ended command is dropped.
             if (it / 4 == run_id[key] && all_done(it / 4)) begin
               run_id[key]  = held_id[key];
               held_id[key] = -1;
-              if (run_id[key] >= 0) c_started[run_id[key]] = 1;
             end
           end
         end
@@ -599,21 +658,20 @@ module tb_mdh_regs;
         c_plan[id] = cmd_plan(cmd_in.data.op, cmd_in.data.dir);
         c_take_t[id] = cycle;
         c_res[id] = -1;
+        c_tag[id] = -1;
         if (cmd_in.data.op == CmdKick) kq[key].push_back(id);
         else begin
           int run;
           run = run_id[key];
           if (run < 0) begin
-            run_id[key]   = id;
-            c_started[id] = 1;
+            run_id[key] = id;
           end else if (cmd_in.data.op == CmdReset || (cmd_in.data.op == CmdAbort
                                                        && c_op[run] == CmdStop)) begin
             // Ends the running and the held command, then starts.
             c_ended[run] = 1;
             if (held_id[key] >= 0) c_ended[held_id[key]] = 1;
-            run_id[key]   = id;
-            held_id[key]  = -1;
-            c_started[id] = 1;
+            run_id[key]  = id;
+            held_id[key] = -1;
           end else if (held_id[key] < 0) begin
             held_id[key] = id;
           end else begin
@@ -639,6 +697,7 @@ module tb_mdh_regs;
   event_t srcq [7] [$];
   prec_t  pushq[$];
   int ev_acc = 0, ev_written = 0, ev_dropped = 0, ev_holes = 0, ovf_sub = 0, ovf_events = 0;
+  int src_acc[7];  // events accepted per source, for the round-robin test
   int k_live = 0;
   bit next_push_stale = 0;
   bit ovf_due = 0;
@@ -1245,10 +1304,14 @@ module tb_mdh_regs;
     end
     check_cmd_rsp(base, exp_err);
     wait_cmds_done(200000);
-    $display("cmd_random: %0d commands, %0d CMD_DONE: %0d done, %0d ended, %0d refused",
-             n_cmd - first, n_cmd_done, n_res[0] - res0[0], n_res[1] - res0[1], n_res[2] - res0[2]);
-    for (int k = 0; k < 2048; k++)
+    $display(
+        "cmd_random: %0d commands, %0d CMD_DONE: %0d done, %0d ended, %0d refused; %0d DMA steps replaced",
+        n_cmd - first, n_cmd_done, n_res[0] - res0[0], n_res[1] - res0[1], n_res[2] - res0[2],
+        u_dma.n_replaced);
+    for (int k = 0; k < 2048; k++) begin
       if (tokf[k].size() != 0 || dmaf[k].size() != 0) fail("items without completion");
+      if (exp_tok[k].size() != 0 || exp_dma[k].size() != 0) fail("steps launched, never issued");
+    end
   endtask
 
   // architecture.rst, Commands, on receive channel 0 with its DMA held: a stop that waits blocks
@@ -1555,7 +1618,6 @@ module tb_mdh_regs;
   endtask
 
   // All sources offer events at once: the round robin takes them in turn.
-  int src_acc[7];
   task automatic test_evq_rr();
     bit [31:0] d;
     int spread, worst;
@@ -1746,8 +1808,15 @@ module tb_mdh_regs;
     if (u_wb.n_posted != u_wb.n_rsp + u_wb.n_aborted || u_wb.n_acc != u_wb.n_posted
         || u_wb.n_stray != 0)
       fail("Wishbone requests lost or answered twice");
-    if (u_rx_eng.n_in != u_rx_eng.n_out || u_tx_eng.n_in != u_tx_eng.n_out || u_dma.n_in != u_dma.n_out)
+    if (u_rx_eng.n_in != u_rx_eng.n_out || u_tx_eng.n_in != u_tx_eng.n_out
+        || u_dma.n_in != u_dma.n_out + u_dma.n_replaced)
       fail("model items not completed");
+    for (int k = 0; k < 2048; k++) begin
+      if (exp_tok[k].size() != 0 || exp_dma[k].size() != 0 || tokf[k].size() != 0
+          || dmaf[k].size() != 0)
+        fail($sformatf("command steps outstanding at the end on dir %0d chan %0d", k >> 10, k & 1023
+             ));
+    end
     $display("Wishbone: %0d requests, %0d responses, %0d abandoned; commands %0d; events in %0d",
              u_wb.n_posted, u_wb.n_rsp, u_wb.n_aborted, n_cmd, ev_acc);
     if (errors == 0) begin

@@ -1,7 +1,10 @@
 // Model of an engine's token port or the DMA's command port: random ready, each
 // item completed after a random delay, in order per {dir, chan}; a channel can be held.
+// The DMA (Replace) keeps one pending stop, drain or abort per {dir, chan}: a newer step,
+// any but a kick, replaces it unanswered (architecture.rst, Commands).
 module tb_regs_cpl #(
-  parameter type data_t = logic
+  parameter type data_t  = logic,
+  parameter bit  Replace = 1'b0
 ) (
   input logic             clk_i,
   input logic             rst_ni,
@@ -22,6 +25,13 @@ module tb_regs_cpl #(
   longint now = 0;
   int n_in = 0;
   int n_out = 0;
+  int n_replaced = 0;
+  data_t replaced[$];  // dropped steps, for the checker
+
+  function automatic bit pending_op(int op);
+    return op == int'(mdh_pkg::DmaStop) || op == int'(mdh_pkg::DmaDrain)
+        || op == int'(mdh_pkg::DmaAbort);
+  endfunction
 
   always @(posedge clk_i) begin
     now++;
@@ -34,7 +44,18 @@ module tb_regs_cpl #(
         item_t it;
         int key;
         key = int'({in.data.dir, 10'(in.data.chan)});
-        it.d = in.data;
+        if (Replace && int'(in.data.op) != int'(mdh_pkg::DmaKick)) begin
+          for (int i = pend.size() - 1; i >= 0; i--) begin
+            if (int'({pend[i].d.dir, 10'(pend[i].d.chan)}) == key && pending_op(
+                    int'(pend[i].d.op)
+                )) begin
+              replaced.push_back(pend[i].d);
+              pend.delete(i);
+              n_replaced++;
+            end
+          end
+        end
+        it.d   = in.data;
         it.due = now + 1 + longint'($urandom_range(lat_max));
         if (key == hold_key && it.due < hold_until) it.due = hold_until;
         if (last_due.exists(key) && it.due <= last_due[key]) it.due = last_due[key] + 1;
