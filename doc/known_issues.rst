@@ -55,12 +55,13 @@ Shared flop FIFO drop                  ``mdh_fifo`` refuses a push when full eve
 Transmit prefetch, three waits         the worst chain (three channels' tokens between their own
                                        requests in the hold buffer) leaves 23 ns of the prefetch
                                        budget (design review U2); no test makes it
-Register bench, other seeds            seeds 19, 23, 33 (line-card 23, 33; minimal 19) report
-                                       "RESULT 0 before its steps completed" (the bench credits a
-                                       reset's step to a command the reset ended) and seed 9
-                                       fires ``a_dma_echo`` (the bench's DMA answers steps that a
-                                       newer one replaced); bench modelling, not in the
-                                       regression's seeds, not fixed
+Command tag wrap                       the executor's 2-bit tag returns to an ended command's
+                                       tag after four starts on one channel and direction; that
+                                       command's DMA quiesce, answered then, is taken as the
+                                       running reset's, which skips its own quiesce and posts
+                                       RESULT 0, or the two answers fire ``a_dma_echo``. The
+                                       register bench shows it on seeds outside the regression's
+                                       (minimal 4, 45; line-card 5, 14, 97, 104); not fixed
 =====================================  ==========================================================
 
 Not built or not run yet
@@ -92,6 +93,4 @@ Full-load window                       ``fullload`` and ``fullload_1024`` start 
                                        starting in frame 40 of highways at random phases) and
                                        52.0 % (``fullload_bunch``): over 40 %, as the budget
                                        predicts; not one of the requirement's targets
-Highway TxEnable = 0 variant           unit test exists, the regression runner cannot pass the
-                                       parameter yet
 =====================================  ==========================================================
