@@ -141,6 +141,8 @@ Interface                From -> to                  What crosses
 ``mdh_svcreq_if``        engine/dma -> bufmgr        {chan, kind}: data, frame end, done, park
 ``mdh_svc_if``           bufmgr -> dma               {dir, chan} popped service request
 ``mdh_wbm_if``           dma/evq -> wbm              work entry / fenced entry / response
+``mdh_dma_item_if``      dma_sched -> cpl, svc       D1 item and its table entry; flags; D0 sets
+``mdh_dma_tbl_if``       dma_sched/cpl <-> svc       service table: allocate, pick, release, entry
 ``mdh_ev_if``            any unit -> evq             {type, dir, chan, info, fence tag}
 ``mdh_cmd_if``           regs -> engines, dma        {op, dir, chan}; completion back
 ``mdh_cfgrd_if``         engine/dma <-> regs         per-channel configuration RAM read
@@ -820,15 +822,45 @@ stays ``queued`` until ``done``.
 
 Service pipeline. D0 pop; D1 read DMA state (single-port RAM: a completion's
 write has priority over a new service's read, one access per cycle), DMA
-configuration and the peer mirror; D2 registered; D3 plan one bus transaction;
-D4 put it into ``mdh_wbm`` and the service into a 4-entry service table (the
-state word read in D1 and the plan). A service does one bus transaction; the
-channel is re-pushed (``more``) if work remains, so channels take turns. A
-receive pass that the buffer's room or the region's wrap cut short of 16 words
-with words still below the wp mirror (typically a frame's status word behind its
-last data word) is continued instead: the channel stays ``queued`` and waits in
-a one-entry register that D0 takes first, so a frame's status does not wait in
-the FIFO twice. While the register is taken, such a pass is re-pushed.
+configuration and the peer mirror; D2 registered; D3 compute the plan's terms
+(table below) into flops, and write the state word, configuration and mirror
+into the service's entry of a 4-entry service table; D4 choose the plan and its
+work entry; D5 put the entry into ``mdh_wbm`` and the plan into the table. A
+register access ends at D3 with its answer. The entry is the service's from its
+pop; only its completion reads it, after D5. A service does one bus
+transaction; the channel is re-pushed (``more``) if work remains, so channels
+take turns. A receive pass that the buffer's room or the region's wrap cut
+short of 16 words with words still below the wp mirror (typically a frame's
+status word behind its last data word) is continued instead: the channel stays
+``queued`` and waits in a one-entry register that D0 takes first, so a frame's
+status does not wait in the FIFO twice. While the register is taken, such a
+pass is re-pushed.
+
+=====  ==================================================  ==================================================
+Stage  Receive                                             Transmit
+=====  ==================================================  ==================================================
+D3     words below the wp mirror, to the region wrap,      pool fill and free words, to the region wrap,
+       room in the buffer; length ``min(16, available,     words left; length ``min(16, left, free, to the
+       to the wrap, room)`` (no room: truncating); head    wrap)`` without the credit; ring room, tail frame
+       descriptor, buffer and pool addresses               being read, write-back due; head and tail
+                                                           descriptor addresses
+D4     first rule that applies (below); work entry         length clamped to the response buffer's credit;
+                                                           first rule that applies; work entry; credit taken
+=====  ==================================================  ==================================================
+
+D4 has no wide arithmetic (a 6-bit credit clamp, the rules' flags, the entry
+select): no address sum follows the choice of rule. The transmit credit is read
+and taken in the same stage, one plan per cycle, so each plan sees every
+earlier plan's reservation.
+
+Units. ``mdh_dma`` holds the reset sweep, the output FIFOs (op, event,
+completion), ``mdh_wbm`` and the response buffer; ``mdh_dma_sched`` is D0 with
+the registers it takes first (continuation, finished quiesce, abort push);
+``mdh_dma_cpl`` is D1 of completions, commands and drops (flags, completion
+stages, output pushes, mirror writes); ``mdh_dma_svc`` holds the state and
+configuration RAMs, D1 to D5 of services and register accesses, and the
+service table. The terms are ``mdh_dma_rx_calc`` and ``mdh_dma_tx_calc``
+(D3), the choices ``mdh_dma_rx_plan`` and ``mdh_dma_tx_plan`` (D4).
 
 Completion. When the transaction's last response is in (or it was cancelled),
 its table entry returns through D0 with the results (words moved, status word
@@ -842,7 +874,7 @@ DMA state per channel: receive 128 bits: head index (12), current descriptor
 transmit: head and tail indices (12 + 12), ``wb`` count (8), current {address,
 words to read, header written}, next {address, length, valid}, planned wp.
 
-Receive plan (D3), first that applies:
+Receive plan (D4, from the D3 terms), first that applies:
 
 1. no current descriptor: promote next if valid; else fetch the head (a
    2-beat read of word 1, ``OWN``, then word 0; not an incrementing burst)
@@ -866,7 +898,7 @@ word 1 of the current descriptor (fenced on this transaction) and, if
 ``FRAME_EV``, the FRAME_DONE event (fenced on the status write); advances the
 head; current := next. ``more`` = words remain, or a prefetch is due.
 
-Transmit plan (D3), first that applies:
+Transmit plan (D4, from the D3 terms), first that applies:
 
 1. ``sent`` (tx rp mirror) differs from ``wb`` and the tail frame is not still
    being read (an underrun frame is read on for SKIP; an abort's quiesce has
@@ -1271,6 +1303,8 @@ R4b hold-back merge                    compaction of entered bits then a 15-bit 
 R5 CRC over 0..8 bits                  parallel XOR matrices (6 levels) + 9:1 select
 T7 stuffing                            8-step ones-run chain, then a 10-bit result
 T8 accumulator                         17-bit shift by ``acc_n`` (5 levels) + mask spread
+DMA plan (D3, D4)                      D3 registers the subtractions, compares and address
+                                       sums; D4 clamps to the credit, picks the rule, selects
 wbm response routing                   outstanding table head registered
 arbiters over 16 FIFOs                 round robin with a registered grant
 =====================================  ==========================================================
