@@ -9,7 +9,7 @@ Failing tests
 -------------
 
 None. ``reset_traffic`` failed until the model was corrected to expect the RING_EMPTY
-of a ring parked empty by a frame that the reset later cuts (receive plan, D3, item 1).
+of a ring parked empty by a frame that the reset later cuts (receive plan, item 1).
 
 Behaviour known to be incomplete
 --------------------------------
