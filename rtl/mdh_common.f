@@ -11,6 +11,8 @@ rtl/if/mdh_svc_if.sv
 rtl/if/mdh_fence_if.sv
 rtl/if/mdh_evq_regs_if.sv
 rtl/if/mdh_wbm_if.sv
+rtl/if/mdh_dma_item_if.sv
+rtl/if/mdh_dma_tbl_if.sv
 rtl/cdc/mdh_sync_2ff.sv
 rtl/cdc/mdh_rst_sync.sv
 rtl/cdc/mdh_afifo.sv
@@ -43,6 +45,9 @@ rtl/dma/mdh_dma_tx_done.sv
 rtl/dma/mdh_wbm_rxpf.sv
 rtl/dma/mdh_wbm_issue.sv
 rtl/dma/mdh_wbm.sv
+rtl/dma/mdh_dma_sched.sv
+rtl/dma/mdh_dma_cpl.sv
+rtl/dma/mdh_dma_svc.sv
 rtl/dma/mdh_dma.sv
 rtl/hwy/mdh_hwy_align.sv
 rtl/hwy/mdh_hwy_lane.sv

@@ -423,6 +423,49 @@ package mdh_pkg;
     logic [31:0]        st_word;
   } wk_done_t;
 
+  // DMA service table entry: the state word and plan of one service, then its results.
+  typedef struct packed {
+    logic [DmaStateW-1:0] state;
+    dma_cfg_t             cfg;
+    logic [DmaMirW-1:0]   mir;
+    dma_plan_t            plan;
+    wk_done_t             res;
+    logic [31:0]          desc0;
+    logic [31:0]          desc1;
+    logic [TagW-1:0]      wtag;
+  } dma_svc_ent_t;
+
+  // DMA pipeline item (D0 chooses one a cycle).
+  typedef enum logic [2:0] {
+    ItCpl   = 3'd0,  // a service's completion
+    ItSvc   = 3'd1,  // a popped channel: new service
+    ItCmd   = 3'd2,  // command from the executor
+    ItSw    = 3'd3,  // register access
+    ItFerr  = 3'd4,  // status write got ERR: post BUS_ERR
+    ItQdone = 3'd5,  // quiesce complete
+    ItPoke  = 3'd6   // second step of a transmit abort: push the channel
+  } dma_item_e;
+
+  typedef struct packed {
+    dma_item_e          kind;
+    logic               dir;
+    logic [ChanW-1:0]   chan;
+    logic [SvcIdxW-1:0] svc;
+    logic               drop;      // popped channel parked or in error
+    dma_op_e            op;
+    cmd_tag_t           tag;       // command, or the quiesce answered
+    logic               sw_we;
+    logic [15:0]        sw_addr;
+    logic [31:0]        sw_wdata;
+  } dma_item_t;
+
+  // DMA request-bit op for the buffer manager.
+  typedef struct packed {
+    logic             dir;
+    svc_op_e          op;
+    logic [ChanW-1:0] chan;
+  } dma_ctl_t;
+
   // Outstanding table slot of the master: one transaction from its start until its
   // last response; it keeps the queued entry so that it can be issued again.
   typedef struct packed {

@@ -49,39 +49,37 @@ interface mdh_wbm_if;
   // abandoned (0 = never).
   logic       [       15:0]                               bus_timeout;
 
-  modport dma(
-      output wk_valid,
-      output wk,
-      input wk_tag,
+  // The DMA's units: scheduler, completion stage, service pipeline; the DMA's top
+  // drives the transmit buffer and bus_timeout.
+  modport dma_sched(
+      input fen_free,
+      input ferr_valid,
+      output ferr_ready,
+      input ferr_dir,
+      input ferr_chan,
+      output q_dir,
+      output q_chan,
+      input q_busy
+  );
+  modport dma_cpl(
       output fen_valid,
       output fen,
       input fen_tag,
-      input fen_free,
+      input err_set,
+      input err_set_dir,
+      input err_set_chan,
+      output err_bits
+  );
+  modport dma_svc(
+      output wk_valid,
+      output wk,
+      input wk_tag,
       input done_valid,
       input done,
       input desc_valid,
       input desc_svc,
       input desc_idx,
-      input desc_data,
-      input ferr_valid,
-      output ferr_ready,
-      input ferr_dir,
-      input ferr_chan,
-      input err_set,
-      input err_set_dir,
-      input err_set_chan,
-      output err_bits,
-      output q_dir,
-      output q_chan,
-      input q_busy,
-      input txb_hdr_valid,
-      input txb_hdr,
-      input txb_dat_valid,
-      input txb_dat,
-      input txb_commit,
-      input txb_discard,
-      input txb_unres,
-      output bus_timeout
+      input desc_data
   );
   modport wbm(
       input wk_valid,

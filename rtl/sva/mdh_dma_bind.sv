@@ -2,13 +2,13 @@
 bind mdh_dma mdh_dma_chk u_dma_chk (
   .clk_i,
   .rst_ni,
-  .sel_pop   (sel_pop || sel_cont),  // a new service: a pop or a continuation
-  .free_idx  (free_idx),
-  .pop_dir   (d0_item.dir),
-  .pop_chan  (d0_item.chan),
-  .tb_valid  (tb_valid_q),
-  .tb_dir    (tb_dir_q),
-  .tb_chan   (tb_chan_q),
+  .sel_pop   (tbl.alloc),       // a new service: a pop or a continuation
+  .free_idx  (tbl.alloc_idx),
+  .pop_dir   (tbl.alloc_dir),
+  .pop_chan  (tbl.alloc_chan),
+  .tb_valid  (tbl.valid),
+  .tb_dir    (tbl.dir),
+  .tb_chan   (tbl.chan),
   .ctl_cnt   (ctl_cnt),
   .ctl_push  (ctl_push),
   .ev_cnt    (ev_cnt),

@@ -9,6 +9,10 @@ rtl/if/mdh_regbus_if.sv
 rtl/if/mdh_stream_if.sv
 rtl/if/mdh_svc_if.sv
 rtl/if/mdh_wbm_if.sv
+rtl/if/mdh_dma_item_if.sv
+rtl/if/mdh_dma_tbl_if.sv
+rtl/lib/mdh_fifo_w2.sv
+rtl/lib/mdh_fifo.sv
 rtl/ram/behav/mdh_ram_1p.sv
 rtl/ram/behav/mdh_ram_2p.sv
 rtl/buf/mdh_buf_pool.sv
@@ -25,6 +29,9 @@ rtl/dma/mdh_dma_tx_done.sv
 rtl/dma/mdh_wbm_rxpf.sv
 rtl/dma/mdh_wbm_issue.sv
 rtl/dma/mdh_wbm.sv
+rtl/dma/mdh_dma_sched.sv
+rtl/dma/mdh_dma_cpl.sv
+rtl/dma/mdh_dma_svc.sv
 rtl/dma/mdh_dma.sv
 dv/bfm/mdh_dv_pkg.sv
 dv/bfm/mdh_wb_mem_bfm.sv
