@@ -824,7 +824,8 @@ Service pipeline. D0 pop; D1 read DMA state (single-port RAM: a completion's
 write has priority over a new service's read, one access per cycle), DMA
 configuration and the peer mirror; D2 registered; D3 compute the plan's terms
 (table below) into flops, and write the state word, configuration and mirror
-into the service's entry of a 4-entry service table; D4 choose the plan and its
+into the service's entry of a 4-entry service table (a service only: a register
+access passes D3 without an entry); D4 choose the plan and its
 work entry; D5 put the entry into ``mdh_wbm`` and the plan into the table. A
 register access ends at D3 with its answer. The entry is the service's from its
 pop; only its completion reads it, after D5. A service does one bus
@@ -840,18 +841,33 @@ pass is re-pushed.
 Stage  Receive                                             Transmit
 =====  ==================================================  ==================================================
 D3     words below the wp mirror, to the region wrap,      pool fill and free words, to the region wrap,
-       room in the buffer; length ``min(16, available,     words left; length ``min(16, left, free, to the
-       to the wrap, room)`` (no room: truncating); head    wrap)`` without the credit; ring room, tail frame
-       descriptor, buffer and pool addresses               being read, write-back due; head and tail
-                                                           descriptor addresses
-D4     first rule that applies (below); work entry         length clamped to the response buffer's credit;
-                                                           first rule that applies; work entry; credit taken
+       room in the buffer; length ``min(16, available,     words left; length ``min(16, left, free -
+       to the wrap, room)`` (no room: truncating); head    header, to the wrap)`` (0 if free <= header),
+       descriptor (``ring_base`` + head, the next index    without the credit; ring room, tail frame being
+       to fetch, for rules 1 and 3 alike), buffer and      read, write-back due, retry; head and tail
+       pool addresses                                      descriptor addresses
+D4     first rule that applies (below); work entry         length ``min(D3 length, credit - header)`` (0
+                                                           if credit <= header), so a header goes only
+                                                           with a data word; first rule that applies; work
+                                                           entry; credit taken
 =====  ==================================================  ==================================================
 
 D4 has no wide arithmetic (a 6-bit credit clamp, the rules' flags, the entry
 select): no address sum follows the choice of rule. The transmit credit is read
 and taken in the same stage, one plan per cycle, so each plan sees every
-earlier plan's reservation.
+earlier plan's reservation; a read that the master cancels or that fails gives
+back its whole reservation, header included, when it retires.
+
+The flags of a channel (error, bus error, halt, kick, pending step) are flops,
+read at D1; a service clears kick at its D1, so a kick given while it is in
+flight stays for the next service. A channel's reset (quiesce, then clear)
+finds no service of the channel in flight and no continuation: the quiesce
+waits on both the table and the continuation register, and a receive channel
+between its completion and its continuation is always in one of them (the
+completion's D1 frees the entry in the cycle that sets the register, D0 takes
+the register in the cycle that allocates an entry). The reset sweep clears the
+DMA's state and configuration RAMs; the flags reset as flops, and the mirrors'
+store sweeps them.
 
 Units. ``mdh_dma`` holds the reset sweep, the output FIFOs (op, event,
 completion), ``mdh_wbm`` and the response buffer; ``mdh_dma_sched`` is D0 with
@@ -860,7 +876,9 @@ the registers it takes first (continuation, finished quiesce, abort push);
 stages, output pushes, mirror writes); ``mdh_dma_svc`` holds the state and
 configuration RAMs, D1 to D5 of services and register accesses, and the
 service table. The terms are ``mdh_dma_rx_calc`` and ``mdh_dma_tx_calc``
-(D3), the choices ``mdh_dma_rx_plan`` and ``mdh_dma_tx_plan`` (D4).
+(D3), the choices ``mdh_dma_rx_plan`` and ``mdh_dma_tx_plan`` (D4). The
+completion side drives the state RAM's write (a completion's state, or zero for
+a reset) and, by port, a transmit reset's clear of the tx wp mirror.
 
 Completion. When the transaction's last response is in (or it was cancelled),
 its table entry returns through D0 with the results (words moved, status word

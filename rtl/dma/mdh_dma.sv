@@ -79,7 +79,7 @@ module mdh_dma
   logic [TxCreditW-1:0] txb_credit;
   logic txb_empty, txb_block, txb_reserve, txb_mir_wr;
   logic [BeatW-1:0] txb_reserve_n;
-  logic [ChanW-1:0] txb_mir_chan;
+  logic [ChanW-1:0] txb_mir_chan, tx_reset_chan;
   logic [RegionWordW-1:0] txb_mir_wp;
 
   mdh_dma_txbuf u_txbuf (
@@ -191,17 +191,18 @@ module mdh_dma
   mdh_dma_cpl u_cpl (
     .clk_i,
     .rst_ni,
-    .it          (it),
-    .tbl         (tbl),
-    .wbi         (wbi),
-    .rx_rp_mirror(rx_rp_mirror),
-    .ctl_push_o  (ctl_push),
-    .ctl_o       (ctl_in),
-    .ev_push_o   (ev_push),
-    .ev_o        (ev_in),
-    .cd_push_o   (cd_push),
-    .cd_o        (cd_in),
-    .txb_block_o (txb_block)
+    .it             (it),
+    .tbl            (tbl),
+    .wbi            (wbi),
+    .rx_rp_mirror   (rx_rp_mirror),
+    .ctl_push_o     (ctl_push),
+    .ctl_o          (ctl_in),
+    .ev_push_o      (ev_push),
+    .ev_o           (ev_in),
+    .cd_push_o      (cd_push),
+    .cd_o           (cd_in),
+    .tx_reset_o     (txb_block),
+    .tx_reset_chan_o(tx_reset_chan)
   );
 
   mdh_dma_svc u_svc (
@@ -222,6 +223,6 @@ module mdh_dma
 
   // The transmit wp mirror: per landed word, cleared by a channel reset.
   assign tx_wp_mirror.wr_en   = txb_block || txb_mir_wr;
-  assign tx_wp_mirror.wr_chan = txb_block ? it.item.chan : txb_mir_chan;
+  assign tx_wp_mirror.wr_chan = txb_block ? tx_reset_chan : txb_mir_chan;
   assign tx_wp_mirror.wr_data = txb_block ? '0 : tx_wp_mirror_t'(txb_mir_wp);
 endmodule

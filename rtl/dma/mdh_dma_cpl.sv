@@ -8,19 +8,20 @@
 module mdh_dma_cpl
   import mdh_pkg::*;
 (
-  input  logic               clk_i,
-  input  logic               rst_ni,
-         mdh_dma_item_if.cpl it,
-         mdh_dma_tbl_if.cpl  tbl,
-         mdh_wbm_if.dma_cpl  wbi,
-         mdh_mirror_if.owner rx_rp_mirror,
-  output logic               ctl_push_o,
-  output dma_ctl_t           ctl_o,
-  output logic               ev_push_o,
-  output event_t             ev_o,
-  output logic               cd_push_o,
-  output dma_cmd_t           cd_o,
-  output logic               txb_block_o    // transmit channel reset: drop its words
+  input logic clk_i,
+  input logic rst_ni,
+  mdh_dma_item_if.cpl it,
+  mdh_dma_tbl_if.cpl tbl,
+  mdh_wbm_if.dma_cpl wbi,
+  mdh_mirror_if.owner rx_rp_mirror,
+  output logic ctl_push_o,
+  output dma_ctl_t ctl_o,
+  output logic ev_push_o,
+  output event_t ev_o,
+  output logic cd_push_o,
+  output dma_cmd_t cd_o,
+  output logic tx_reset_o,  // transmit channel reset: clear its wp mirror,
+  output logic [ChanW-1:0] tx_reset_chan_o  // hold the buffer's pool port
 );
   localparam int unsigned RxStW = $bits(dma_rx_state_t);
   localparam int unsigned TxStW = $bits(dma_tx_state_t);
@@ -82,6 +83,8 @@ module mdh_dma_cpl
   event_t rx_ev, tx_ev;
   logic tx_ev_valid, tx_pend_done, pend_done;
   dma_op_e pend_op;
+  dma_rx_state_t rx_st_done;
+  dma_tx_state_t tx_st_done;
 
   assign s1_cpl = it.valid && (s1_q.kind == ItCpl);
   assign s1_svc = it.valid && (s1_q.kind == ItSvc);
@@ -118,7 +121,7 @@ module mdh_dma_cpl
     .err_i       (lk_err),
     .halt_i      (lk_halt),
     .pend_i      (lk_pend),
-    .st_o        (it.rx_st_new),
+    .st_o        (rx_st_done),
     .mir_wr_o    (rx_mir_wr),
     .mir_o       (rx_mir_val),
     .ctl_op_o    (rx_ctl_op),
@@ -144,7 +147,7 @@ module mdh_dma_cpl
     .err_i       (lk_err),
     .halt_i      (lk_halt),
     .pend_i      (lk_pend),
-    .st_o        (it.tx_st_new),
+    .st_o        (tx_st_done),
     .ctl_op_o    (tx_ctl_op),
     .ev_valid_o  (tx_ev_valid),
     .ev_o        (tx_ev),
@@ -253,9 +256,15 @@ module mdh_dma_cpl
   assign wbi.fen = rx_fen;
 
   // The DMA's own mirrors: rp written at a receive completion and cleared by a reset;
-  // a transmit reset clears wp (in mdh_dma) and blocks the channel's buffered words.
+  // a transmit reset clears the tx wp mirror (in mdh_dma).
   assign rx_rp_mirror.wr_en = (s1_cpl && !s1_q.dir && rx_mir_wr) || (s1_clear && !s1_q.dir);
   assign rx_rp_mirror.wr_chan = s1_q.chan;
   assign rx_rp_mirror.wr_data = s1_clear ? '0 : rx_mir_val;
-  assign txb_block_o = s1_clear && s1_q.dir;
+  assign tx_reset_o = s1_clear && s1_q.dir;
+  assign tx_reset_chan_o = s1_q.chan;
+
+  // State RAM write: a completion's new state; a reset rewrites it.
+  assign it.st_we = s1_cpl || s1_clear;
+  assign it.rx_st_new = s1_clear ? '0 : rx_st_done;
+  assign it.tx_st_new = s1_clear ? '0 : tx_st_done;
 endmodule

@@ -28,14 +28,12 @@ module mdh_dma_svc
   localparam int unsigned CfgW = $bits(dma_cfg_t);
 
   dma_item_t s1_q;
-  logic s1_cpl, s1_svc, s1_sw, s1_status, s1_clear;
+  logic s1_svc, s1_sw, s1_status;
 
   assign s1_q = it.item;
-  assign s1_cpl = it.valid && (s1_q.kind == ItCpl);
   assign s1_svc = it.valid && (s1_q.kind == ItSvc);
   assign s1_sw = it.valid && (s1_q.kind == ItSw);
   assign s1_status = s1_q.sw_addr[13];
-  assign s1_clear = it.valid && (s1_q.kind == ItCmd) && (s1_q.op == DmaClear);
 
   ////// D1: mirrors, state and configuration RAMs //////
   // The peer's mirror is read for a new service.
@@ -54,13 +52,13 @@ module mdh_dma_svc
 
   assign ram_addr = sweep_i ? sweep_chan_i : s1_q.chan;
   // Completions write, services and status reads read, a reset rewrites.
-  assign st_access = s1_cpl || s1_svc || (s1_sw && !s1_q.sw_we) || s1_clear;
+  assign st_access = it.st_we || s1_svc || (s1_sw && !s1_q.sw_we);
   assign rx_st_req = sweep_i || (st_access && !s1_q.dir);
   assign tx_st_req = sweep_i || (st_access && s1_q.dir);
-  assign rx_st_we = sweep_i || s1_cpl || s1_clear;
+  assign rx_st_we = sweep_i || it.st_we;
   assign tx_st_we = rx_st_we;
-  assign rx_st_wdata = (sweep_i || s1_clear) ? '0 : it.rx_st_new;
-  assign tx_st_wdata = (sweep_i || s1_clear) ? '0 : it.tx_st_new;
+  assign rx_st_wdata = sweep_i ? '0 : it.rx_st_new;
+  assign tx_st_wdata = sweep_i ? '0 : it.tx_st_new;
 
   mdh_ram_1p #(
     .Depth(NumChannels),

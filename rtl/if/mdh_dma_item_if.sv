@@ -15,7 +15,8 @@ interface mdh_dma_item_if;
   logic          berr;
   // A popped channel ended at once: no service.
   logic          drop;
-  // State words a completion writes back.
+  // State word write: a completion's new state, or zero for a reset.
+  logic          st_we;
   dma_rx_state_t rx_st_new;
   dma_tx_state_t tx_st_new;
   // Registers that D0 takes: continuation, quiesce, abort push.
@@ -44,6 +45,7 @@ interface mdh_dma_item_if;
       output err,
       output berr,
       output drop,
+      output st_we,
       output rx_st_new,
       output tx_st_new,
       output cont_set,
@@ -60,6 +62,7 @@ interface mdh_dma_item_if;
       input err,
       input berr,
       input drop,
+      input st_we,
       input rx_st_new,
       input tx_st_new
   );
