@@ -1166,7 +1166,12 @@ the last acknowledge of its frame's data; at most four bursts outstanding;
 forwarded receive context equals a shadow reference; the request FIFO never
 holds a channel twice; event producer never passes the consumer; an event that
 its source cannot keep is counted in ``EQ_LOST``, never dropped unseen; a
-receive start on a running channel leaves its context unchanged.
+receive start on a running channel leaves its context unchanged; the DMA
+answers a register access three cycles after its grant, writes at D3 only its
+own service's table entry, starts no channel reset while a service or
+continuation of the channel is in flight, plans a transmit read within the
+pool's free words, the region's wrap and the response buffer's credit, and
+holds no reservation when no service is in flight.
 
 Cover points
 ------------

@@ -38,8 +38,10 @@ rtl/buf/mdh_buf_svc.sv
 rtl/buf/mdh_bufmgr.sv
 rtl/dma/mdh_dma_flags.sv
 rtl/dma/mdh_dma_txbuf.sv
+rtl/dma/mdh_dma_rx_calc.sv
 rtl/dma/mdh_dma_rx_plan.sv
 rtl/dma/mdh_dma_rx_done.sv
+rtl/dma/mdh_dma_tx_calc.sv
 rtl/dma/mdh_dma_tx_plan.sv
 rtl/dma/mdh_dma_tx_done.sv
 rtl/dma/mdh_wbm_rxpf.sv

@@ -356,7 +356,7 @@ package mdh_pkg;
       tx_rp_mirror_t
   );
 
-  // What one service does (the plan made in D3).
+  // What one service does (the plan chosen in D4).
   typedef enum logic [2:0] {
     PlDone   = 3'd0,  // nothing to do
     PlPark   = 3'd1,  // ring empty and no kick since
@@ -422,6 +422,54 @@ package mdh_pkg;
     logic               st_found;
     logic [31:0]        st_word;
   } wk_done_t;
+
+  // DMA plan terms: computed in D3 from the state, configuration and mirror, and
+  // registered for the choice of rule in D4 (no arithmetic on the address path there).
+  typedef struct packed {
+    logic                   cur_valid;
+    logic                   nxt_valid;
+    logic                   failed;      // the last fetch found OWN = 0, no kick since
+    logic                   parked;      // ... with no current descriptor
+    logic                   has_words;   // words below the wp mirror
+    logic                   skip;        // no room in the buffer: read out, no bus writes
+    logic [RegionWordW-1:0] avail;
+    logic [BeatW-1:0]       n;           // min(16, avail, to the wrap[, room])
+    logic [31:2]            fetch_addr;  // head descriptor, word 1
+    logic [31:2]            data_addr;   // next buffer word
+    logic [PoolAddrW-1:0]   pool_addr;   // next pool word
+  } dma_rx_terms_t;
+
+  typedef struct packed {
+    logic                   wb_due;      // a sent frame's descriptor to write back
+    logic                   abort_pend;  // abort pending
+    logic                   stopped;     // the engine has stopped (tx rp mirror)
+    logic                   cur_valid;
+    logic                   nxt_valid;
+    logic                   failed;
+    logic                   parked;
+    logic                   ring_room;   // the head may be fetched again
+    logic                   start_ok;    // a frame may be read (not stopped before its header)
+    logic                   hdr;         // header word first
+    logic                   retry_ok;    // words to read and room for them: only credit lacks
+    logic [BeatW-1:0]       n;           // min(16, left, free - hdr, to the wrap), before credit
+    logic [31:2]            wb_addr;     // tail descriptor, word 1
+    logic [31:2]            fetch_addr;  // head descriptor, word 1
+    logic [31:2]            cur_addr;
+    logic [PoolAddrW-1:0]   pool_addr;   // region base
+    logic [RegionWordW-1:0] pwp;
+    logic [RegionW-1:0]     size;
+    logic [LenW-1:0]        cur_cnt;
+  } dma_tx_terms_t;
+
+  localparam int unsigned DmaTermsW = ($bits(
+      dma_rx_terms_t
+  ) > $bits(
+      dma_tx_terms_t
+  )) ? $bits(
+      dma_rx_terms_t
+  ) : $bits(
+      dma_tx_terms_t
+  );
 
   // DMA service table entry: the state word and plan of one service, then its results.
   typedef struct packed {

@@ -1,5 +1,5 @@
 // DMA engine (doc/architecture.rst, DMA engine): the scheduler (D0), the D1 of
-// completions and commands, and the service pipeline (D1 to D4) with its table;
+// completions and commands, and the service pipeline (D1 to D5) with its table;
 // here the reset sweep, the output FIFOs, the master and the response buffer.
 // Widths differ by configuration: a cast needed in one is an identity in the other.
 // verilog_format: off

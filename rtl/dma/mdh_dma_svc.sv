@@ -1,7 +1,7 @@
 // DMA service pipeline (doc/architecture.rst, DMA engine): D1 reads the state and
 // configuration RAMs and the peer mirror (a completion writes its state); D2
-// registers; D3 plans one transaction and answers register accesses; D4 hands it to
-// the master and the service table, which it holds.
+// registers; D3 computes the plan's terms and answers register accesses; D4 chooses
+// the plan; D5 hands it to the master and the service table, which it holds.
 // Widths differ by configuration: a cast needed in one is an identity in the other.
 // verilog_format: off
 `pragma diagnostic ignore="-Wuseless-cast"
@@ -198,9 +198,9 @@ module mdh_dma_svc
     s3_mir_q   <= s2_q.dir ? DmaMirW'(tx_rp_mirror.rd_data) : DmaMirW'(rx_wp_mirror.rd_data);
   end
 
-  ////// D3: plan; register answers //////
-  dma_plan_t rx_plan, tx_plan, s3_plan;
-  wk_entry_t rx_wk, tx_wk, s3_wk;
+  ////// D3: plan terms; register answers //////
+  dma_rx_terms_t rx_terms;
+  dma_tx_terms_t tx_terms;
   dma_rx_state_t s3_rx_st;
   dma_tx_state_t s3_tx_st;
   logic s3_svc;
@@ -209,38 +209,23 @@ module mdh_dma_svc
   assign s3_rx_st = dma_rx_state_t'(s3_state_q[RxStW-1:0]);
   assign s3_tx_st = dma_tx_state_t'(s3_state_q[TxStW-1:0]);
 
-  mdh_dma_rx_plan u_rx_plan (
-    .st_i  (s3_rx_st),
-    .cfg_i (s3_cfg_q),
-    .wp_i  (rx_wp_mirror_t'(s3_mir_q[$bits(rx_wp_mirror_t)-1:0])),
-    .halt_i(s3_halt_q),
-    .kick_i(s3_kick_q),
-    .chan_i(s3_q.chan),
-    .svc_i (s3_q.svc),
-    .plan_o(rx_plan),
-    .wk_o  (rx_wk)
+  mdh_dma_rx_calc u_rx_calc (
+    .st_i   (s3_rx_st),
+    .cfg_i  (s3_cfg_q),
+    .wp_i   (rx_wp_mirror_t'(s3_mir_q[$bits(rx_wp_mirror_t)-1:0])),
+    .kick_i (s3_kick_q),
+    .terms_o(rx_terms)
   );
 
-  mdh_dma_tx_plan u_tx_plan (
-    .st_i    (s3_tx_st),
-    .cfg_i   (s3_cfg_q),
-    .rp_i    (tx_rp_mirror_t'(s3_mir_q[$bits(tx_rp_mirror_t)-1:0])),
-    .halt_i  (s3_halt_q),
-    .kick_i  (s3_kick_q),
-    .abort_i (s3_abort_q),
-    .credit_i(txb_credit_i),
-    .chan_i  (s3_q.chan),
-    .svc_i   (s3_q.svc),
-    .plan_o  (tx_plan),
-    .wk_o    (tx_wk)
+  mdh_dma_tx_calc u_tx_calc (
+    .st_i   (s3_tx_st),
+    .cfg_i  (s3_cfg_q),
+    .rp_i   (tx_rp_mirror_t'(s3_mir_q[$bits(tx_rp_mirror_t)-1:0])),
+    .halt_i (s3_halt_q),
+    .kick_i (s3_kick_q),
+    .abort_i(s3_abort_q),
+    .terms_o(tx_terms)
   );
-
-  // A channel in error (served only to check a pending step) moves nothing.
-  assign s3_plan = s3_err_q ? '0 : (s3_q.dir ? tx_plan : rx_plan);
-  assign s3_wk = s3_q.dir ? tx_wk : rx_wk;
-  // Response buffer places are taken when the read is planned.
-  assign txb_reserve_o = s3_svc && s3_q.dir && !s3_err_q && (tx_plan.kind == PlData);
-  assign txb_reserve_n_o = tx_plan.n + BeatW'(tx_plan.hdr);
 
   // Register window: configuration words, or DMA status (RX_DSTAT, TX_DSTAT, TX_TAIL).
   logic [RingIdxW-1:0] s3_mask;
@@ -277,14 +262,13 @@ module mdh_dma_svc
   assign cfg.rdata = sw_rdata;
   assign cfg.err = 1'b0;
 
-  ////// D4: into the master and the service table //////
-  logic s4_valid_q, s4_txn;
+  ////// D4: choose the plan and its work entry; take response buffer places //////
+  logic s4_valid_q, s4_dir_q, s4_halt_q, s4_err_q;
+  logic [ChanW-1:0] s4_chan_q;
   logic [SvcIdxW-1:0] s4_svc_q;
-  logic [DmaStateW-1:0] s4_state_q;
-  dma_cfg_t s4_cfg_q;
-  logic [DmaMirW-1:0] s4_mir_q;
-  dma_plan_t s4_plan_q;
-  wk_entry_t s4_wk_q;
+  logic [DmaTermsW-1:0] s4_terms_q;
+  dma_plan_t rx_plan, tx_plan, s4_plan;
+  wk_entry_t rx_wk, tx_wk, s4_wk;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -295,18 +279,64 @@ module mdh_dma_svc
   end
 
   always_ff @(posedge clk_i) begin
+    s4_dir_q   <= s3_q.dir;
+    s4_chan_q  <= s3_q.chan;
     s4_svc_q   <= s3_q.svc;
-    s4_state_q <= s3_state_q;
-    s4_cfg_q   <= s3_cfg_q;
-    s4_mir_q   <= s3_mir_q;
-    s4_plan_q  <= s3_plan;
-    s4_wk_q    <= s3_wk;
+    s4_halt_q  <= s3_halt_q;
+    s4_err_q   <= s3_err_q;
+    s4_terms_q <= s3_q.dir ? DmaTermsW'(tx_terms) : DmaTermsW'(rx_terms);
   end
 
-  assign s4_txn = (s4_plan_q.kind == PlFetch) || (s4_plan_q.kind == PlData) ||
-      (s4_plan_q.kind == PlWb);
-  assign wbi.wk_valid = s4_valid_q && s4_txn;
-  assign wbi.wk = s4_wk_q;
+  mdh_dma_rx_plan u_rx_plan (
+    .terms_i(dma_rx_terms_t'(s4_terms_q[$bits(dma_rx_terms_t)-1:0])),
+    .halt_i (s4_halt_q),
+    .chan_i (s4_chan_q),
+    .svc_i  (s4_svc_q),
+    .plan_o (rx_plan),
+    .wk_o   (rx_wk)
+  );
+
+  mdh_dma_tx_plan u_tx_plan (
+    .terms_i (dma_tx_terms_t'(s4_terms_q[$bits(dma_tx_terms_t)-1:0])),
+    .halt_i  (s4_halt_q),
+    .credit_i(txb_credit_i),
+    .chan_i  (s4_chan_q),
+    .svc_i   (s4_svc_q),
+    .plan_o  (tx_plan),
+    .wk_o    (tx_wk)
+  );
+
+  // A channel in error (served only to check a pending step) moves nothing.
+  assign s4_plan = s4_err_q ? '0 : (s4_dir_q ? tx_plan : rx_plan);
+  assign s4_wk = s4_dir_q ? tx_wk : rx_wk;
+  // Response buffer places are taken when the read is planned, in the credit's cycle.
+  assign txb_reserve_o = s4_valid_q && s4_dir_q && !s4_err_q && (tx_plan.kind == PlData);
+  assign txb_reserve_n_o = tx_plan.n + BeatW'(tx_plan.hdr);
+
+  ////// D5: into the master and the service table //////
+  logic s5_valid_q, s5_txn;
+  logic [SvcIdxW-1:0] s5_svc_q;
+  dma_plan_t s5_plan_q;
+  wk_entry_t s5_wk_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      s5_valid_q <= 1'b0;
+    end else begin
+      s5_valid_q <= s4_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    s5_svc_q  <= s4_svc_q;
+    s5_plan_q <= s4_plan;
+    s5_wk_q   <= s4_wk;
+  end
+
+  assign s5_txn = (s5_plan_q.kind == PlFetch) || (s5_plan_q.kind == PlData) ||
+      (s5_plan_q.kind == PlWb);
+  assign wbi.wk_valid = s5_valid_q && s5_txn;
+  assign wbi.wk = s5_wk_q;
 
   ////// Service table //////
   logic [SvcEntries-1:0] tb_valid_q, tb_done_q;
@@ -335,8 +365,8 @@ module mdh_dma_svc
         tb_valid_q[tbl.retire_idx] <= 1'b0;
       end
       // A service without a transaction completes at once.
-      if (s4_valid_q && !s4_txn) begin
-        tb_done_q[s4_svc_q] <= 1'b1;
+      if (s5_valid_q && !s5_txn) begin
+        tb_done_q[s5_svc_q] <= 1'b1;
       end
       if (wbi.done_valid) begin
         tb_done_q[wbi.done.svc] <= 1'b1;
@@ -349,13 +379,17 @@ module mdh_dma_svc
       tb_dir_q[tbl.alloc_idx]  <= tbl.alloc_dir;
       tb_chan_q[tbl.alloc_idx] <= tbl.alloc_chan;
     end
-    if (s4_valid_q) begin
-      tb_q[s4_svc_q].state <= s4_state_q;
-      tb_q[s4_svc_q].cfg   <= s4_cfg_q;
-      tb_q[s4_svc_q].mir   <= s4_mir_q;
-      tb_q[s4_svc_q].plan  <= s4_plan_q;
-      tb_q[s4_svc_q].res   <= '0;
-      tb_q[s4_svc_q].wtag  <= wbi.wk_tag;
+    // The service's state, configuration and mirror at D3 (a register access has no
+    // entry), its plan at D5.
+    if (s3_svc) begin
+      tb_q[s3_q.svc].state <= s3_state_q;
+      tb_q[s3_q.svc].cfg   <= s3_cfg_q;
+      tb_q[s3_q.svc].mir   <= s3_mir_q;
+    end
+    if (s5_valid_q) begin
+      tb_q[s5_svc_q].plan <= s5_plan_q;
+      tb_q[s5_svc_q].res  <= '0;
+      tb_q[s5_svc_q].wtag <= wbi.wk_tag;
     end
     if (wbi.done_valid) begin
       tb_q[wbi.done.svc].res <= wbi.done;

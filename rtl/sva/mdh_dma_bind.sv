@@ -1,4 +1,4 @@
-// Binds the DMA checker (simulation and lint only).
+// Binds the DMA checkers (simulation and lint only).
 bind mdh_dma mdh_dma_chk u_dma_chk (
   .clk_i,
   .rst_ni,
@@ -25,4 +25,26 @@ bind mdh_dma mdh_dma_chk u_dma_chk (
   .cont_chan    (u_sched.cont_chan_q),
   .cfg_gnt      (cfg.gnt),
   .cfg_rvalid   (cfg.rvalid)
+);
+
+bind mdh_dma_svc mdh_dma_svc_chk u_svc_chk (
+  .clk_i,
+  .rst_ni,
+  .d3_wr(s3_svc),
+  .d3_idx(s3_q.svc),
+  .d3_dir(s3_q.dir),
+  .d3_chan(s3_q.chan),
+  .tb_valid(tb_valid_q),
+  .tb_done(tb_done_q),
+  .tb_dir(tb_dir_q),
+  .tb_chan(tb_chan_q),
+  .tx_d3(s3_svc && s3_q.dir),
+  .tx_hdr(u_tx_calc.hdr),
+  .tx_n(u_tx_calc.n),
+  .tx_free(u_tx_calc.free),
+  .tx_to_wrap(u_tx_calc.to_wrap),
+  .tx_left(u_tx_calc.left),
+  .tx_read(txb_reserve_o),
+  .tx_read_n(tx_plan.n),
+  .tx_terms_n(u_tx_plan.terms_i.n)
 );

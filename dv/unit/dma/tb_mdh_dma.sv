@@ -969,19 +969,19 @@ module tb_mdh_dma;
   // Debug trace of one channel's services: +trace=<chan>.
   int trace_ch = -1;
   always @(posedge clk) begin
-    if (trace_ch >= 0 && u_dma.u_svc.s4_valid_q && u_dma.u_svc.s4_wk_q.chan == ChanW'(trace_ch) &&
-        !u_dma.u_svc.s4_wk_q.dir)
+    if (trace_ch >= 0 && u_dma.u_svc.s5_valid_q && u_dma.u_svc.s5_wk_q.chan == ChanW'(trace_ch) &&
+        !u_dma.u_svc.s5_wk_q.dir)
       $display(
           "%0d plan kind %0d n %0d skip %0d pool %0d addr %h st.rp %0d",
           cycle,
-          u_dma.u_svc.s4_plan_q.kind,
-          u_dma.u_svc.s4_plan_q.n,
-          u_dma.u_svc.s4_plan_q.skip,
-          u_dma.u_svc.s4_wk_q.pool_addr,
+          u_dma.u_svc.s5_plan_q.kind,
+          u_dma.u_svc.s5_plan_q.n,
+          u_dma.u_svc.s5_plan_q.skip,
+          u_dma.u_svc.s5_wk_q.pool_addr,
           {
-            u_dma.u_svc.s4_wk_q.addr, 2'b00
+            u_dma.u_svc.s5_wk_q.addr, 2'b00
           },
-          u_dma.u_svc.s4_state_q[11:0]
+          u_dma.u_svc.tb_q[u_dma.u_svc.s5_svc_q].state[11:0]
       );
     if (trace_ch >= 0 && u_dma.wbi.done_valid && u_dma.u_svc.tb_chan_q[u_dma.wbi.done.svc] ==
         ChanW'(trace_ch) && !u_dma.u_svc.tb_dir_q[u_dma.wbi.done.svc])
@@ -1004,15 +1004,15 @@ module tb_mdh_dma;
   end
 
   always @(posedge clk) begin
-    if (trace_ch >= 100 && u_dma.u_svc.s4_valid_q && u_dma.u_svc.s4_wk_q.chan == ChanW'(trace_ch - 100) &&
-        u_dma.u_svc.s4_plan_q.kind != PlDone)
+    if (trace_ch >= 100 && u_dma.u_svc.s5_valid_q && u_dma.u_svc.s5_wk_q.chan == ChanW'(trace_ch - 100) &&
+        u_dma.u_svc.s5_plan_q.kind != PlDone)
       $display(
           "%0d tx plan kind %0d n %0d hdr %0d ret %0d",
           cycle,
-          u_dma.u_svc.s4_plan_q.kind,
-          u_dma.u_svc.s4_plan_q.n,
-          u_dma.u_svc.s4_plan_q.hdr,
-          u_dma.u_svc.s4_state_q[25:14]
+          u_dma.u_svc.s5_plan_q.kind,
+          u_dma.u_svc.s5_plan_q.n,
+          u_dma.u_svc.s5_plan_q.hdr,
+          u_dma.u_svc.tb_q[u_dma.u_svc.s5_svc_q].state[25:14]
       );
     if (trace_ch >= 100 && tx_svc.req_valid && tx_svc.req_chan == ChanW'(trace_ch - 100))
       $display("%0d tx req sent %0d", cycle, tx_sent[trace_ch-100]);
