@@ -1185,8 +1185,10 @@ direction: 80 / 16.384 = **4.88 cycles per timeslot byte**. Each engine handles
 one byte per cycle, so each pipeline is 20.5 % occupied by line bytes (the
 receive side in bursts of four bytes per word), plus command tokens. The DMA
 starts one service per transaction: at most 8 M/s (10 % of cycles) in the
-32-octet case below; its service table of four allows one service every three
-cycles.
+32-octet case below. A service holds its table entry 8 cycles without a bus
+transaction (D0 to D5, then its completion's D0 and D1) and about 21 with one
+(the transaction's time in the master added); four entries allow about one
+service every five cycles (16 M/s).
 
 RAM inventory
 ~~~~~~~~~~~~~
@@ -1246,9 +1248,9 @@ The requirement's load (32..1,500 octets) meets the 40 % limit with either map,
 even with no overlap of acknowledge tails (at L = 3 without overlap: 31.3 % and
 41.2 %, so the 1,024-channel map is the edge case and is measured). Measured
 over the window in which both directions are loaded (``make fullload``,
-``busy_pct_window``): 31.0 % (464 channels) and 38.9 % (1,024 x 2), above the
+``busy_pct_window``): 31.1 % (464 channels) and 38.9 % (1,024 x 2), above the
 table's figures. A load of only 32-octet frames is not a target and exceeds
-40 %: 51.5 % over the loaded window with 1,024 x 2 channels, both directions at
+40 %: 51.6 % over the loaded window with 1,024 x 2 channels, both directions at
 full line rate (``fullload_bunch32``), beyond the table's no-overlap 48.7 %. Status writes and write-backs wait
 for the answer of the beat before them (DMA engine, Hand-back writes): 2 per
 frame pair, 920 k/s in the 32-octet rows, at most +2.3 % there, +1.2 % where
@@ -1264,22 +1266,29 @@ packing (<= 3 more slots, 2.9 us), FIFO crossing (0.05 us), R0..R6 (0.1 us),
 service queue wait, tail data transaction and its acknowledge, status write.
 
 Worst case: 1,024 two-slot channels (one unit, ``THRESH`` = 1 word) close a
-receive frame and end a transmit frame in the same 125 us. The port: each
-receive close costs at most 2 tail words + status + event = 4 beats, each
-transmit end a write-back and an event = 2 beats; the next descriptors were
-prefetched during the frame. 1,024 x 6 beats x 2 cycles = 154 us, plus the
-hand-back writes' wait for the beat before them (2,048 x L = 51 us, up to 26 us
-more after reads) and the events' wait for their status acknowledge (up to
-26 us): the port alone bounds the bunch near 260 us if none of it overlaps.
-The limit met first is the service rate: the 4-entry service table at about 20
-cycles per service gives about 0.18 services per cycle, taken by the receive
-and transmit request FIFOs in turn. A close needs one receive service, since
-the tail words and the status word land together at the flag and a pass that
-the buffer's ``SIZE`` or the region's wrap cuts short is served again at once
-(a continuation, DMA engine) instead of queueing again: 1,024 services at
-about 0.09 per cycle, 140 us, while the port work above overlaps it.
-Measured: **147.9 us** worst over 9,216 frames of 20 ms with both directions
-at full line rate (``fullload_bunch32``, ``make fullload``), against 250 us.
+receive frame and end a transmit frame in the same 125 us. Two bounds apply,
+and the bunch takes the larger of them (each service's time includes its own
+transaction's beats, so they overlap rather than add):
+
+- The port: each receive close costs at most 2 tail words + status + event =
+  4 beats, each transmit end a write-back and an event = 2 beats; the next
+  descriptors were prefetched during the frame. 1,024 x 6 beats x 2 cycles =
+  154 us. The hand-back writes' wait for the beat before them (2,048 x L =
+  51 us, up to 26 us more after reads) and the events' wait for their status
+  acknowledge (up to 26 us) add to that only where no other channel's beat
+  fills the wait (four transactions are outstanding); if none were filled, the
+  port bound would be near 260 us, past the limit.
+- The service rate: four table entries at about 21 cycles a service give about
+  0.19 services per cycle, taken by the receive and transmit request FIFOs in
+  turn. A close needs one receive service, since the tail words and the status
+  word land together at the flag and a pass that the buffer's ``SIZE`` or the
+  region's wrap cuts short is served again at once (a continuation, DMA
+  engine) instead of queueing again: 1,024 services at about 0.095 per cycle,
+  135 us.
+
+Measured (a measurement, not a bound): **148.1 us** worst over 9,216 frames of
+20 ms with both directions at full line rate (``fullload_bunch32``, ``make
+fullload``), against 250 us.
 Receive headroom of such a channel after its request: 2 words = 500 us, so
 nothing overruns meanwhile. Wider
 channels have larger tails, but the sum of all tails is bounded by the
@@ -1323,6 +1332,12 @@ T7 stuffing                            8-step ones-run chain, then a 10-bit resu
 T8 accumulator                         17-bit shift by ``acc_n`` (5 levels) + mask spread
 DMA plan (D3, D4)                      D3 registers the subtractions, compares and address
                                        sums; D4 clamps to the credit, picks the rule, selects
+                                       (slack +5.29 ns in D3, +6.78 ns in D4)
 wbm response routing                   outstanding table head registered
 arbiters over 16 FIFOs                 round robin with a registered grant
 =====================================  ==========================================================
+
+Slack figures are from the minimal ``make synth`` netlist at the slow corner,
+after buffering and before wires: WNS +1.92 ns, at the Wishbone slave's address
+input (3 ns input delay) into the event queue's ``EQ_LOST`` counters
+(``doc/known_issues.rst``, 80 MHz at the slow corner).

@@ -34,7 +34,6 @@ Transmit commit at retire              an older transmit read's commit at retire
 Per-channel DMA command state          the DMA keeps each channel's pending command step and
                                        tag, and its bus-error flag, in flops (about 7 k more in
                                        line-card), where a RAM would serve
-``mdh_dma.sv`` size                    981 lines, past the 600-line split guide
 Clock stopped before its first word    a highway whose bit clock runs a few edges after reset and
                                        stops before its first receive word is neither down nor
                                        in CLK_LOSS (the watchdog is armed by the first word), so
@@ -77,26 +76,30 @@ Not built or not run yet
 =====================================  ==========================================================
 Item                                   State
 =====================================  ==========================================================
-80 MHz at the slow corner              missed by 1.05 ns before layout. ``make synth`` (minimal):
-                                       89.7 k cells, 1.87 mm2 of cells; after ``repair_design``
-                                       buffering, no wires: WNS -1.05 ns, TNS -6.16 ns, 10
-                                       endpoints, all the DMA's stage-3 state (``s3_mir_q``)
-                                       into its stage-4 work entry (needs that decision split
-                                       over two stages); the command executor's worst slack is
-                                       +6.7 ns. The core-highway crossings are constrained and
-                                       met (34 paths core to highway, worst slack 11.50 ns; 91
-                                       highway to core, 9.56 ns). Wire delay is not in the
-                                       figure. Line-card not synthesized to the end
+80 MHz at the slow corner              met before layout, margin not yet known with wires.
+                                       ``make synth`` (minimal): 90.5 k cells, 1.87 mm2 of
+                                       cells; after ``repair_design`` buffering, no wires: WNS
+                                       +1.92 ns, TNS 0, no violating endpoint. Worst: the
+                                       Wishbone slave's address input (3 ns input delay) into
+                                       the event queue's ``EQ_LOST`` counters, +1.92 ns; the
+                                       transmit engine's T6 precompute, +2.83 ns here but
+                                       +1.32 ns in the previous synthesis of the same RTL
+                                       (Yosys maps it differently as the rest changes), so
+                                       about +1.3 ns is the margin to count on; the DMA's plan,
+                                       +5.29 ns (D3) and +6.78 ns (D4). The core-highway
+                                       crossings are constrained and met (34 paths core to
+                                       highway, worst slack 11.50 ns; 91 highway to core,
+                                       9.49 ns). Line-card not synthesized to the end
 Coverage, formal, mutants              not started (the next milestone)
 Layout (``make pnr``)                  not started
 Full-load window                       ``fullload`` and ``fullload_1024`` start transmit at frame 4
                                        and receive at frame 40, so both directions are loaded
                                        together for about 12 of the 20 ms; busy and latency are
                                        also counted over that window (``busy_pct_window``,
-                                       ``make fullload``: 31.0 % and 38.9 %), not yet over 20 ms
+                                       ``make fullload``: 31.1 % and 38.9 %), not yet over 20 ms
                                        of both directions loaded
-32-octet-only load                     master busy 51.5 % over the loaded window
-                                       (``fullload_bunch32``) and 52.0 % (``fullload_bunch``):
+32-octet-only load                     master busy 51.6 % over the loaded window
+                                       (``fullload_bunch32``) and 52.2 % (``fullload_bunch``):
                                        over 40 %, as the budget predicts; not one of the
                                        requirement's targets
 Highway TxEnable = 0 variant           unit test exists, the regression runner cannot pass the

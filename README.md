@@ -69,10 +69,10 @@ acknowledge.
 
 | Case | Frames checked (in window) | Overrun / underrun / lost | Master busy, run / window | Worst closing flag to status | Limit |
 |---|---|---|---|---|---|
-| `fullload`: 464 channels (2 to 32 slots), 32..1,500 octets, window 5.1..17.5 ms | 729 (157) | 0 / 0 / 0 | 24.7 % / 31.0 % | 6.0 us | < 40 %, <= 250 us |
-| `fullload_1024`: 1,024 channels of 2 slots, window 5.2..17.5 ms | 1,185 (102) | 0 / 0 / 0 | 31.8 % / 38.9 % | 38.6 us | < 40 %, <= 250 us |
-| `fullload_bunch`: 1,024 channels, 32-octet frames, closes bunched in one 125 us | 9,216 (6,144) | 0 / 0 / 0 | 41.1 % / 52.0 % (not a target) | 165.0 us | <= 250 us |
-| `fullload_bunch32`: 1,024 channels, 30 + 2 octets both ways at full line rate, closes bunched, 20 ms | 9,216 (8,193) | 0 / 0 / 0 | 40.1 % / 51.5 % (not a target) | 147.9 us | <= 250 us |
+| `fullload`: 464 channels (2 to 32 slots), 32..1,500 octets, window 5.1..17.5 ms | 729 (157) | 0 / 0 / 0 | 24.7 % / 31.1 % | 6.0 us | < 40 %, <= 250 us |
+| `fullload_1024`: 1,024 channels of 2 slots, window 5.2..17.5 ms | 1,185 (102) | 0 / 0 / 0 | 31.9 % / 38.9 % | 37.6 us | < 40 %, <= 250 us |
+| `fullload_bunch`: 1,024 channels, 32-octet frames, closes bunched in one 125 us | 9,216 (6,144) | 0 / 0 / 0 | 41.2 % / 52.2 % (not a target) | 167.9 us | <= 250 us |
+| `fullload_bunch32`: 1,024 channels, 30 + 2 octets both ways at full line rate, closes bunched, 20 ms | 9,216 (8,193) | 0 / 0 / 0 | 40.2 % / 51.6 % (not a target) | 148.1 us | <= 250 us |
 | `ref30`: the 30-channel reference case, both directions (`make sim`), one output file per channel and direction | 120 | 0 / 0 / 0 | 1.1 % (stall ratio 0.50) | 4.6 us | - |
 
 Each of these runs passes its check: every received ring and decoded transmit
@@ -106,9 +106,11 @@ highway.
 Synthesis of the minimal configuration (`make synth`: Yosys onto IHP SG13G2
 with the SRAM macros, then OpenROAD `repair_design` buffering and STA at the
 slow corner, no placement; `syn/mdh_top.sdc`: one clock per highway, every
-core-highway path bounded by `set_max_delay` of one core period): 89.7 k cells,
-1.87 mm2 of cells, WNS -1.05 ns (TNS -6.16 ns) at 80 MHz on 10 endpoints, all
-the DMA's stage-3 state into its stage-4 work entry (`doc/known_issues.rst`);
-the crossings are constrained and met (34 paths core to highway, worst slack
-11.50 ns; 91 highway to core, 9.56 ns); wire delay not included. Not run
+core-highway path bounded by `set_max_delay` of one core period): 90.5 k cells,
+1.87 mm2 of cells, WNS +1.92 ns (TNS 0, no violating endpoint) at 80 MHz, at
+the Wishbone slave's address input into the event queue's `EQ_LOST` counters;
+about +1.3 ns is the margin to count on, as the transmit engine's T6 path
+varies between syntheses (`doc/known_issues.rst`); the crossings are
+constrained and met (34 paths core to highway, worst slack 11.50 ns; 91
+highway to core, 9.49 ns); wire delay not included. Not run
 yet: line-card synthesis, coverage, formal, mutants, layout.
