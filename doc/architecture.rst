@@ -141,6 +141,8 @@ Interface                From -> to                  What crosses
 ``mdh_svcreq_if``        engine/dma -> bufmgr        {chan, kind}: data, frame end, done, park
 ``mdh_svc_if``           bufmgr -> dma               {dir, chan} popped service request
 ``mdh_wbm_if``           dma/evq -> wbm              work entry / fenced entry / response
+``mdh_dma_item_if``      dma_sched -> cpl, svc       D1 item and its table entry; flags; D0 sets
+``mdh_dma_tbl_if``       dma_sched/cpl <-> svc       service table: allocate, pick, release, entry
 ``mdh_ev_if``            any unit -> evq             {type, dir, chan, info, fence tag}
 ``mdh_cmd_if``           regs -> engines, dma        {op, dir, chan}; completion back
 ``mdh_cfgrd_if``         engine/dma <-> regs         per-channel configuration RAM read
@@ -834,15 +836,63 @@ stays ``queued`` until ``done``.
 
 Service pipeline. D0 pop; D1 read DMA state (single-port RAM: a completion's
 write has priority over a new service's read, one access per cycle), DMA
-configuration and the peer mirror; D2 registered; D3 plan one bus transaction;
-D4 put it into ``mdh_wbm`` and the service into a 4-entry service table (the
-state word read in D1 and the plan). A service does one bus transaction; the
-channel is re-pushed (``more``) if work remains, so channels take turns. A
-receive pass that the buffer's room or the region's wrap cut short of 16 words
-with words still below the wp mirror (typically a frame's status word behind its
-last data word) is continued instead: the channel stays ``queued`` and waits in
-a one-entry register that D0 takes first, so a frame's status does not wait in
-the FIFO twice. While the register is taken, such a pass is re-pushed.
+configuration and the peer mirror; D2 registered; D3 compute the plan's terms
+(table below) into flops, and write the state word, configuration and mirror
+into the service's entry of a 4-entry service table (a service only: a register
+access passes D3 without an entry); D4 choose the plan and its
+work entry; D5 put the entry into ``mdh_wbm`` and the plan into the table. A
+register access ends at D3 with its answer. The entry is the service's from its
+pop; only its completion reads it, after D5. A service does one bus
+transaction; the channel is re-pushed (``more``) if work remains, so channels
+take turns. A receive pass that the buffer's room or the region's wrap cut
+short of 16 words with words still below the wp mirror (typically a frame's
+status word behind its last data word) is continued instead: the channel stays
+``queued`` and waits in a one-entry register that D0 takes first, so a frame's
+status does not wait in the FIFO twice. While the register is taken, such a
+pass is re-pushed.
+
+=====  ==================================================  ==================================================
+Stage  Receive                                             Transmit
+=====  ==================================================  ==================================================
+D3     words below the wp mirror, to the region wrap,      pool fill and free words, to the region wrap,
+       room in the buffer; length ``min(16, available,     words left; length ``min(16, left, free -
+       to the wrap, room)`` (no room: truncating); head    header, to the wrap)`` (0 if free <= header),
+       descriptor (``ring_base`` + head, the next index    without the credit; ring room, tail frame being
+       to fetch, for rules 1 and 3 alike), buffer and      read, write-back due, retry; head and tail
+       pool addresses                                      descriptor addresses
+D4     first rule that applies (below); work entry         length ``min(D3 length, credit - header)`` (0
+                                                           if credit <= header), so a header goes only
+                                                           with a data word; first rule that applies; work
+                                                           entry; credit taken
+=====  ==================================================  ==================================================
+
+D4 has no wide arithmetic (a 6-bit credit clamp, the rules' flags, the entry
+select): no address sum follows the choice of rule. The transmit credit is read
+and taken in the same stage, one plan per cycle, so each plan sees every
+earlier plan's reservation; a read that the master cancels or that fails gives
+back its whole reservation, header included, when it retires.
+
+The flags of a channel (error, bus error, halt, kick, pending step) are flops,
+read at D1; a service clears kick at its D1, so a kick given while it is in
+flight stays for the next service. A channel's reset (quiesce, then clear)
+finds no service of the channel in flight and no continuation: the quiesce
+waits on both the table and the continuation register, and a receive channel
+between its completion and its continuation is always in one of them (the
+completion's D1 frees the entry in the cycle that sets the register, D0 takes
+the register in the cycle that allocates an entry). The reset sweep clears the
+DMA's state and configuration RAMs; the flags reset as flops, and the mirrors'
+store sweeps them.
+
+Units. ``mdh_dma`` holds the reset sweep, the output FIFOs (op, event,
+completion), ``mdh_wbm`` and the response buffer; ``mdh_dma_sched`` is D0 with
+the registers it takes first (continuation, finished quiesce, abort push);
+``mdh_dma_cpl`` is D1 of completions, commands and drops (flags, completion
+stages, output pushes, mirror writes); ``mdh_dma_svc`` holds the state and
+configuration RAMs, D1 to D5 of services and register accesses, and the
+service table. The terms are ``mdh_dma_rx_calc`` and ``mdh_dma_tx_calc``
+(D3), the choices ``mdh_dma_rx_plan`` and ``mdh_dma_tx_plan`` (D4). The
+completion side drives the state RAM's write (a completion's state, or zero for
+a reset) and, by port, a transmit reset's clear of the tx wp mirror.
 
 Completion. When the transaction's last response is in (or it was cancelled),
 its table entry returns through D0 with the results (words moved, status word
@@ -856,7 +906,7 @@ DMA state per channel: receive 128 bits: head index (12), current descriptor
 transmit: head and tail indices (12 + 12), ``wb`` count (8), current {address,
 words to read, header written}, next {address, length, valid}, planned wp.
 
-Receive plan (D3), first that applies:
+Receive plan (D4, from the D3 terms), first that applies:
 
 1. no current descriptor: promote next if valid; else fetch the head (a
    2-beat read of word 1, ``OWN``, then word 0; not an incrementing burst)
@@ -880,7 +930,7 @@ word 1 of the current descriptor (fenced on this transaction) and, if
 ``FRAME_EV``, the FRAME_DONE event (fenced on the status write); advances the
 head; current := next. ``more`` = words remain, or a prefetch is due.
 
-Transmit plan (D3), first that applies:
+Transmit plan (D4, from the D3 terms), first that applies:
 
 1. ``sent`` (tx rp mirror) differs from ``wb`` and the tail frame is not still
    being read (an underrun frame is read on for SKIP; an abort's quiesce has
@@ -1154,8 +1204,10 @@ direction: 80 / 16.384 = **4.88 cycles per timeslot byte**. Each engine handles
 one byte per cycle, so each pipeline is 20.5 % occupied by line bytes (the
 receive side in bursts of four bytes per word), plus command tokens. The DMA
 starts one service per transaction: at most 8 M/s (10 % of cycles) in the
-32-octet case below; its service table of four allows one service every three
-cycles.
+32-octet case below. A service holds its table entry 8 cycles without a bus
+transaction (D0 to D5, then its completion's D0 and D1) and about 21 with one
+(the transaction's time in the master added); four entries allow about one
+service every five cycles (16 M/s).
 
 RAM inventory
 ~~~~~~~~~~~~~
@@ -1215,9 +1267,9 @@ The requirement's load (32..1,500 octets) meets the 40 % limit with either map,
 even with no overlap of acknowledge tails (at L = 3 without overlap: 31.3 % and
 41.2 %, so the 1,024-channel map is the edge case and is measured). Measured
 over the window in which both directions are loaded (``make fullload``,
-``busy_pct_window``): 31.0 % (464 channels) and 38.9 % (1,024 x 2), above the
+``busy_pct_window``): 31.1 % (464 channels) and 38.9 % (1,024 x 2), above the
 table's figures. A load of only 32-octet frames is not a target and exceeds
-40 %: 51.5 % over the loaded window with 1,024 x 2 channels, both directions at
+40 %: 51.6 % over the loaded window with 1,024 x 2 channels, both directions at
 full line rate (``fullload_bunch32``, ``make fullload``; its start under Closing
 flag to status write), beyond the table's no-overlap 48.7 %. Status writes and write-backs wait
 for the answer of the beat before them (DMA engine, Hand-back writes): 2 per
@@ -1234,29 +1286,36 @@ packing (<= 3 more slots, 2.9 us), FIFO crossing (0.05 us), R0..R6 (0.1 us),
 service queue wait, tail data transaction and its acknowledge, status write.
 
 Worst case: 1,024 two-slot channels (one unit, ``THRESH`` = 1 word) close a
-receive frame and end a transmit frame in the same 125 us. The port: each
-receive close costs at most 2 tail words + status + event = 4 beats, each
-transmit end a write-back and an event = 2 beats; the next descriptors were
-prefetched during the frame. 1,024 x 6 beats x 2 cycles = 154 us, plus the
-hand-back writes' wait for the beat before them (2,048 x L = 51 us, up to 26 us
-more after reads) and the events' wait for their status acknowledge (up to
-26 us): the port alone bounds the bunch near 260 us if none of it overlaps.
-The limit met first is the service rate: the 4-entry service table at about 20
-cycles per service gives about 0.18 services per cycle, taken by the receive
-and transmit request FIFOs in turn. A close needs one receive service, since
-the tail words and the status word land together at the flag and a pass that
-the buffer's ``SIZE`` or the region's wrap cuts short is served again at once
-(a continuation, DMA engine) instead of queueing again: 1,024 services at
-about 0.09 per cycle, 140 us, while the port work above overlaps it.
-Measured: **147.9 us** worst over 9,216 frames of 20 ms with both directions
-at full line rate (``fullload_bunch32``, ``make fullload``), against 250 us,
-with this start: each channel's first receive frame opens in line frame 40 of
-its highway and its transmit start and kick are written at that frame's pulse,
-the 16 highways' pulses at random phases over 120 us. The worst is at the first
-closes; stuffing then moves the channels apart. Other starts give more, and no
-``make fullload`` run makes them: up to 196 us with the highways' pulses in
-phase, and up to 213 us (busy up to about 54 %) reported for every channel
-started in the same frame over 5 ms; still within 250 us.
+receive frame and end a transmit frame in the same 125 us. Two bounds apply,
+and the bunch takes the larger of them (each service's time includes its own
+transaction's beats, so they overlap rather than add):
+
+- The port: each receive close costs at most 2 tail words + status + event =
+  4 beats, each transmit end a write-back and an event = 2 beats; the next
+  descriptors were prefetched during the frame. 1,024 x 6 beats x 2 cycles =
+  154 us. The hand-back writes' wait for the beat before them (2,048 x L =
+  51 us, up to 26 us more after reads) and the events' wait for their status
+  acknowledge (up to 26 us) add to that only where no other channel's beat
+  fills the wait (four transactions are outstanding); if none were filled, the
+  port bound would be near 260 us, past the limit.
+- The service rate: four table entries at about 21 cycles a service give about
+  0.19 services per cycle, taken by the receive and transmit request FIFOs in
+  turn. A close needs one receive service, since the tail words and the status
+  word land together at the flag and a pass that the buffer's ``SIZE`` or the
+  region's wrap cuts short is served again at once (a continuation, DMA
+  engine) instead of queueing again: 1,024 services at about 0.095 per cycle,
+  135 us.
+
+Measured (a measurement, not a bound): **148.1 us** worst over 9,216 frames of
+20 ms with both directions at full line rate (``fullload_bunch32``, ``make
+fullload``), against 250 us, with this start: each channel's first receive
+frame opens in line frame 40 of its highway and its transmit start and kick are
+written at that frame's pulse, the 16 highways' pulses at random phases over
+120 us. The worst is at the first closes; stuffing then moves the channels
+apart. Other starts give more, and no ``make fullload`` run makes them: up to
+about 196 us with the highways' pulses in phase, and up to 213 us (busy up to
+about 54 %) reported for every channel started in the same frame over 5 ms;
+still within 250 us.
 Receive headroom of such a channel after its request: 2 words = 500 us, so
 nothing overruns meanwhile. Wider
 channels have larger tails, but the sum of all tails is bounded by the
@@ -1298,6 +1357,14 @@ R4b hold-back merge                    compaction of entered bits then a 15-bit 
 R5 CRC over 0..8 bits                  parallel XOR matrices (6 levels) + 9:1 select
 T7 stuffing                            8-step ones-run chain, then a 10-bit result
 T8 accumulator                         17-bit shift by ``acc_n`` (5 levels) + mask spread
+DMA plan (D3, D4)                      D3 registers the subtractions, compares and address
+                                       sums; D4 clamps to the credit, picks the rule, selects
+                                       (slack +5.29 ns in D3, +6.78 ns in D4)
 wbm response routing                   outstanding table head registered
 arbiters over 16 FIFOs                 round robin with a registered grant
 =====================================  ==========================================================
+
+Slack figures are from the minimal ``make synth`` netlist at the slow corner,
+after buffering and before wires: WNS +1.92 ns, at the Wishbone slave's address
+input (3 ns input delay) into the event queue's ``EQ_LOST`` counters
+(``doc/known_issues.rst``, 80 MHz at the slow corner).

@@ -360,7 +360,7 @@ package mdh_pkg;
       tx_rp_mirror_t
   );
 
-  // What one service does (the plan made in D3).
+  // What one service does (the plan chosen in D4).
   typedef enum logic [2:0] {
     PlDone   = 3'd0,  // nothing to do
     PlPark   = 3'd1,  // ring empty and no kick since
@@ -426,6 +426,97 @@ package mdh_pkg;
     logic               st_found;
     logic [31:0]        st_word;
   } wk_done_t;
+
+  // DMA plan terms: computed in D3 from the state, configuration and mirror, and
+  // registered for the choice of rule in D4 (no arithmetic on the address path there).
+  typedef struct packed {
+    logic                   cur_valid;
+    logic                   nxt_valid;
+    logic                   failed;      // the last fetch found OWN = 0, no kick since
+    logic                   parked;      // ... with no current descriptor
+    logic                   has_words;   // words below the wp mirror
+    logic                   skip;        // no room in the buffer: read out, no bus writes
+    logic [RegionWordW-1:0] avail;
+    logic [BeatW-1:0]       n;           // min(16, avail, to the wrap[, room])
+    logic [31:2]            fetch_addr;  // head descriptor, word 1
+    logic [31:2]            data_addr;   // next buffer word
+    logic [PoolAddrW-1:0]   pool_addr;   // next pool word
+  } dma_rx_terms_t;
+
+  typedef struct packed {
+    logic                   wb_due;      // a sent frame's descriptor to write back
+    logic                   abort_pend;  // abort pending
+    logic                   stopped;     // the engine has stopped (tx rp mirror)
+    logic                   cur_valid;
+    logic                   nxt_valid;
+    logic                   failed;
+    logic                   parked;
+    logic                   ring_room;   // the head may be fetched again
+    logic                   start_ok;    // a frame may be read (not stopped before its header)
+    logic                   hdr;         // header word first
+    logic                   retry_ok;    // words to read and room for them: only credit lacks
+    logic [BeatW-1:0]       n;           // min(16, left, free - hdr, to the wrap), before credit
+    logic [31:2]            wb_addr;     // tail descriptor, word 1
+    logic [31:2]            fetch_addr;  // head descriptor, word 1
+    logic [31:2]            cur_addr;
+    logic [PoolAddrW-1:0]   pool_addr;   // region base
+    logic [RegionWordW-1:0] pwp;
+    logic [RegionW-1:0]     size;
+    logic [LenW-1:0]        cur_cnt;
+  } dma_tx_terms_t;
+
+  localparam int unsigned DmaTermsW = ($bits(
+      dma_rx_terms_t
+  ) > $bits(
+      dma_tx_terms_t
+  )) ? $bits(
+      dma_rx_terms_t
+  ) : $bits(
+      dma_tx_terms_t
+  );
+
+  // DMA service table entry: the state word and plan of one service, then its results.
+  typedef struct packed {
+    logic [DmaStateW-1:0] state;
+    dma_cfg_t             cfg;
+    logic [DmaMirW-1:0]   mir;
+    dma_plan_t            plan;
+    wk_done_t             res;
+    logic [31:0]          desc0;
+    logic [31:0]          desc1;
+    logic [TagW-1:0]      wtag;
+  } dma_svc_ent_t;
+
+  // DMA pipeline item (D0 chooses one a cycle).
+  typedef enum logic [2:0] {
+    ItCpl   = 3'd0,  // a service's completion
+    ItSvc   = 3'd1,  // a popped channel: new service
+    ItCmd   = 3'd2,  // command from the executor
+    ItSw    = 3'd3,  // register access
+    ItFerr  = 3'd4,  // status write got ERR: post BUS_ERR
+    ItQdone = 3'd5,  // quiesce complete
+    ItPoke  = 3'd6   // second step of a transmit abort: push the channel
+  } dma_item_e;
+
+  typedef struct packed {
+    dma_item_e          kind;
+    logic               dir;
+    logic [ChanW-1:0]   chan;
+    logic [SvcIdxW-1:0] svc;
+    logic               drop;      // popped channel parked or in error
+    dma_op_e            op;
+    cmd_tag_t           tag;       // command, or the quiesce answered
+    logic               sw_we;
+    logic [15:0]        sw_addr;
+    logic [31:0]        sw_wdata;
+  } dma_item_t;
+
+  // DMA request-bit op for the buffer manager.
+  typedef struct packed {
+    logic             dir;
+    svc_op_e          op;
+    logic [ChanW-1:0] chan;
+  } dma_ctl_t;
 
   // Outstanding table slot of the master: one transaction from its start until its
   // last response; it keeps the queued entry so that it can be issued again.
