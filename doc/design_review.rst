@@ -267,3 +267,44 @@ U14    The drop counting had no test                      M    ``ev_blocked``: 3
 U15    Wording of the drop rules (OVERFLOW set at every   L    reworded                                           -
        drop; the staging FIFO itself never drops)
 =====  =================================================  ===  =================================================  ======================
+
+Fifth review: DMA plan over two stages
+--------------------------------------
+
+The plan to register the DMA plan's terms in D3 and choose the rule in D4 (DMA
+engine, Service pipeline), with the split of ``mdh_dma`` into units, went with
+the requirements and the DMA, buffer-manager, register and budget sections to
+three reviewers who had no part in it. Their faults are merged below.
+
+=====  =================================================  ===  =================================================  ======================
+#      Failing case                                       Sev  Fix, or reason for none                            Covered by
+=====  =================================================  ===  =================================================  ======================
+V1     A register access passes D3 with a stale table     H    the D3 table write is enabled for service items    ``a_d3_entry``; every
+       index: its state, configuration and mirror              only                                               top-level case
+       overwrite an in-flight service's entry
+V2     Transmit length without floors: free 0 with a      H    floors written into the plan as the RTL had        ``a_tx_len``,
+       header due, or credit below the header, wraps           them: ``(free > hdr) ? free - hdr : 0`` in D3,     ``a_tx_read_len``,
+       to a long read into a full pool or buffer               ``(credit > hdr) ? ... : 0`` in D4; reservation    ``a_reserve_credit``
+                                                               never above the credit
+V3     A read cancelled at the master's head keeps its    L    the existing return at retire kept and checked:    ``a_reserve_returned``
+       reservation: a reset's quiesce never ends               no reservation left with the table empty
+V4     Receive prefetch address: one sum for rules 1      L    the head index is already the next fetch index;    ``rx_one``,
+       and 3 would fetch the current descriptor again          D3 computes that one sum                           ``ring_empty``
+V5     Continuation register outside the quiesce          L    the quiesce already waits for the continuation     ``a_clear_idle``
+       match: a reset could rewrite under it                   register; stated, and checked
+V6     Kick consumed at the completion would lose a       L    the kick is taken where a service reads it (D1),   ``ring_empty``
+       second kick                                             as before; stated
+V7     Interfaces short of what crosses them (parked,     L    state-RAM write enable and the transmit wp clear   lint, elab
+       state write enable, wp clear, sweep)                    come from the completion side by port; sweep
+                                                               reaches every unit with per-channel state
+V8     Service-rate figures disagree (0.18 vs 0.20 per    M    budget restated: the larger of the port bound and  ``fullload_bunch32``
+       cycle; "one service every three cycles")                the service bound, with what overlaps; the
+                                                               measured figure is a measurement
+V9     Margin: after the change the worst path is the     M    measured after the change (``make synth``): the    ``make synth``
+       transmit engine's T6 at about +1.3 ns, thin for         DMA stages have 5 ns and more; the design's WNS
+       wire delay                                              is listed in ``known_issues.rst``; T6 unchanged
+V10    Only minimal was timed; line-card adds 1,024:1     L    line-card synthesized and timed (``make synth      ``make synth``
+       flag lookups and SRAM macros on D1                      SYN_CFGS=linecard``)
+V11    A channel reset does not wait for its queued       M    not part of this change; listed (U3)               none
+       fenced writes
+=====  =================================================  ===  =================================================  ======================
