@@ -65,20 +65,21 @@ Not built or not run yet
 =====================================  ==========================================================
 Item                                   State
 =====================================  ==========================================================
-80 MHz at the slow corner              met before layout, margin not yet known with wires.
-                                       ``make synth`` (minimal): 90.5 k cells, 1.87 mm2 of
-                                       cells; after ``repair_design`` buffering, no wires: WNS
-                                       +1.92 ns, TNS 0, no violating endpoint. Worst: the
-                                       Wishbone slave's address input (3 ns input delay) into
-                                       the event queue's ``EQ_LOST`` counters, +1.92 ns; the
-                                       transmit engine's T6 precompute, +2.83 ns here but
-                                       +1.32 ns in the previous synthesis of the same RTL
-                                       (Yosys maps it differently as the rest changes), so
-                                       about +1.3 ns is the margin to count on; the DMA's plan,
-                                       +5.29 ns (D3) and +6.78 ns (D4). The core-highway
-                                       crossings are constrained and met (34 paths core to
-                                       highway, worst slack 11.50 ns; 91 highway to core,
-                                       9.49 ns). Line-card not synthesized to the end
+80 MHz at the slow corner              met before layout in both configurations; margin with
+                                       wires not yet known. ``make synth`` after
+                                       ``repair_design`` buffering, no wires: minimal 90.5 k
+                                       cells, 1.87 mm2 of cells, WNS +2.16 ns, TNS 0; the
+                                       transmit engine's T6 precompute varies between
+                                       syntheses of the same RTL (+1.32 to +2.83 ns), so about
+                                       +1.3 ns is the margin to count on; the DMA's plan has
+                                       5 ns and more (D3, D4). Line-card (``make synth
+                                       SYN_CFGS=linecard``, 30 min): 257 k cells, 4.62 mm2 of
+                                       standard cells besides the SRAM macros, WNS +0.84 ns,
+                                       TNS 0, worst the receive map macro's read data into R3
+                                       (``s3_bits``). Crossings constrained and met: minimal
+                                       34 paths core to highway at 11.50 ns slack and 91
+                                       highway to core at 9.42 ns; line-card 272 at 11.50 ns
+                                       and 380 at 7.44 ns
 Coverage, formal, mutants              not started (the next milestone)
 Layout (``make pnr``)                  not started
 Full-load window                       ``fullload`` and ``fullload_1024`` start transmit at frame 4

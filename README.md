@@ -103,14 +103,18 @@ what software has taken back, DMA-status reads during long master stalls
 with every lost event accounted for, and a transmit channel mapped on every
 highway.
 
-Synthesis of the minimal configuration (`make synth`: Yosys onto IHP SG13G2
-with the SRAM macros, then OpenROAD `repair_design` buffering and STA at the
-slow corner, no placement; `syn/mdh_top.sdc`: one clock per highway, every
-core-highway path bounded by `set_max_delay` of one core period): 90.5 k cells,
-1.87 mm2 of cells, WNS +1.92 ns (TNS 0, no violating endpoint) at 80 MHz, at
-the Wishbone slave's address input into the event queue's `EQ_LOST` counters;
-about +1.3 ns is the margin to count on, as the transmit engine's T6 path
-varies between syntheses (`doc/known_issues.rst`); the crossings are
-constrained and met (34 paths core to highway, worst slack 11.50 ns; 91
-highway to core, 9.49 ns); wire delay not included. Not run
-yet: line-card synthesis, coverage, formal, mutants, layout.
+Synthesis (`make synth`, minimal; `make synth SYN_CFGS=linecard`: Yosys onto
+IHP SG13G2 with the SRAM macros, then OpenROAD `repair_design` buffering and
+STA at the slow corner, no placement; `syn/mdh_top.sdc`: one clock per highway,
+every core-highway path bounded by `set_max_delay` of one core period), at
+80 MHz, wire delay not included:
+
+| Configuration | Cells | Area of standard cells | WNS / TNS | Worst path |
+|---|---|---|---|---|
+| minimal | 90.5 k | 1.87 mm2 | +2.16 ns / 0 | about +1.3 ns to count on: the transmit engine's T6 varies between syntheses (`doc/known_issues.rst`) |
+| line-card | 257 k | 4.62 mm2 (SRAM macros besides) | +0.84 ns / 0 | receive map macro's read data into R3 |
+
+The core-highway crossings are constrained and met (minimal: 34 paths core to
+highway, worst slack 11.50 ns, 91 highway to core, 9.42 ns; line-card: 272 at
+11.50 ns, 380 at 7.44 ns). Line-card synthesis takes about 30 minutes here.
+Not run yet: coverage, formal, mutants, layout.
