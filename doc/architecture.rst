@@ -396,7 +396,7 @@ Job. One time-shared pipeline, one byte per cycle, for all channels.
 
 Input. R0 round-robins over the highways' receive FIFOs, pops a word and issues
 its four bytes on four consecutive cycles (``{hwy, slot, byte, frame_start}``);
-command tokens ``{op, chan, tag}`` take a cycle with no byte to issue. While
+command tokens ``{op, chan}`` take a cycle with no byte to issue. While
 ``CTRL.ENABLE`` = 0 R0 still takes words and tokens and issues every byte as
 0xFF (map lookup and swaps unchanged), so open frames abort and stops
 complete; nothing is taken before the reset sweep ends. R0 issues
@@ -1058,7 +1058,29 @@ Reset of a channel (DMA part). Set ``error`` (which cancels every queued entry
 of the channel, as above), wait until its service has completed (the service
 table holds four entries: four comparators), then rewrite the state (indices 0,
 no descriptors, pointer 0 with its mirror) and clear ``parked``, ``error``,
-``dirty``. Steps with the engine are under Commands.
+``dirty``. Steps with the engine are under Registers and events, Commands.
+
+Commands. Steps come from the executor's 8-deep DMA queue in launch order; D0
+takes the head (a quiesce waits there while a quiesce is active: one quiesce
+register) and D1 applies it. Each step is answered once,
+with its op, through the 4-deep completion FIFO in D1 order:
+
+==================  ===================================================================
+Step                Answered
+==================  ===================================================================
+start, clear, kick  at its D1; start and clear never find a pending step
+quiesce             when the channel is quiet (the finished-quiesce item, taken first)
+stop, drain, abort  becomes the pending step of the channel and direction; answered by
+                    the completion (or, in error, the check service) whose D1 finds the
+                    flag still holding that op with its condition met, which clears it
+any step but kick   finding a pending step: answers it first (with the pending op),
+                    then replaces it (stop, drain, abort) or clears it (quiesce)
+==================  ===================================================================
+
+Whoever clears the pending flag answers it, so a receive abort's stop that
+replaces a stop is answered by the completion that makes ``rp`` = ``wp``, and
+the replaced one at its arrival. A command item keeps two completion places
+(the replaced answer, then its own), every other item one.
 
 Registers and events (``mdh_regs``, ``mdh_evq``)
 ------------------------------------------------
@@ -1085,15 +1107,31 @@ stalls; it is not an error.
 Commands. ``CMD`` = ``{op, dir, chan}`` goes into an 8-deep FIFO. Start,
 stop, abort and reset are ordered per channel and direction; kick acts at
 once, is never held, and posts its CMD_DONE at once, outside that order. Per
-direction a RAM of C 15-bit entries (``mdh_cmd``, ``mdh_cmd_step``; 2P_1024x16
-in line-card, flops in minimal) holds the running command (op, step, the
-completions it waits for, a 2-bit tag, steps still to launch) and at most one
-held op. The executor takes one event per cycle (E0 pick: engine completions,
-then DMA completions, then launches, then a new command; E1 RAM read; E2 RAM
-output registered; E3 forward from the three writes in flight and update; W0
-write), so the FIFO head never waits for another channel. Steps leave through
-one launch FIFO per direction (C deep; an entry is in it at most once), so a
-completion never waits for room towards a unit. A new command:
+direction a RAM of C 16-bit entries (``mdh_cmd``, ``mdh_cmd_step``; 2P_1024x16
+in line-card, flops in minimal) holds the running command and at most one held
+op:
+
+============  ====  ===========================================================
+Field         Bits  Meaning
+============  ====  ===========================================================
+``run_op``    3     running command, or none
+``step``      2     its step
+``wait_tok``  1     the step waits for the engine's answer
+``wait_dma``  1     ... for the DMA's answer
+``held_op``   3     held command, or none
+``tok_todo``  1     the step's token is still to be launched
+``dma_todo``  1     ... its DMA step
+``queued``    1     the entry is in its direction's launch FIFO
+``tok_out``   1     tokens launched and not answered (0..1)
+``dma_out``   2     DMA steps launched and not answered (0..3; kicks not counted)
+============  ====  ===========================================================
+
+The executor takes one event per cycle (E0 pick: engine answers, then DMA
+answers, then launches, then a new command; E1 RAM read; E2 RAM output
+registered; E3 forward from the three writes in flight and update; W0 write),
+so the FIFO head never waits for another channel. Steps leave through one
+launch FIFO per direction (C deep), so an answer never waits for room towards
+a unit. A new command:
 
 - nothing running: it starts;
 - reset: ends the running and the held command (each posts CMD_DONE with
@@ -1104,16 +1142,52 @@ completion never waits for room towards a unit. A new command:
   posts its CMD_DONE;
 - otherwise: refused, CMD_DONE with ``RESULT`` 2 at once.
 
-The executor alone launches steps (engine tokens, DMA commands) and posts
-CMD_DONE, in command order per channel and direction (a refusal is posted at
-once, before earlier commands of its channel still running). Each step carries the
-entry's tag and the unit's completion echoes it; a completion whose tag or op
-is not the running step's belongs to an ended command and is dropped. The DMA
-keeps one pending step (stop, drain, abort) with its tag per channel and
-direction; a newer step replaces it. The engines answer a token once it has
-passed. The transmit stop's last step is ``DmaDrain`` (the engine stopped and
-every sent frame written back); the transmit abort rewinds once the engine has
-stopped. The steps of each op:
+A start (new, superseding or held) rewrites ``run_op``, ``step``, the waits
+and the todo bits, never the counts; only the reset sweep zeroes them. The
+executor alone launches steps (engine tokens, DMA steps) and posts CMD_DONE,
+in command order per channel and direction (a refusal is posted at once,
+before earlier commands of its channel still running). Steps carry no tag:
+answers are counted.
+
+- Every launched step is answered exactly once, and per channel and direction
+  each unit answers in launch order (kicks aside). The engines answer a token
+  once it has passed. The DMA answers start, clear and kick at once, a quiesce
+  when the channel is quiet, and keeps one pending step (stop, drain, abort)
+  per channel and direction, answered when done or, with its own op, when a
+  newer step other than a kick reaches it (DMA engine, Commands).
+- An answer decrements its unit's count; a kick's answer is discarded before
+  the counts. An answer completes the running step only if the step's launch
+  to that unit is done (todo clear), the step still waits for that unit, the
+  count was 1 (every older answer is back, so this one is the step's own) and
+  its op is the step's; any other answer is an ended command's and changes
+  nothing else.
+- A launch is held while its unit is full (``tok_out`` = 1, ``dma_out`` = 3):
+  the todo bit stays set. An entry is pushed into the launch FIFO whenever an
+  update leaves it with ``queued`` = 0 and a launch its count allows (a start,
+  the answer that frees the unit); ``queued`` is cleared by the pop's update.
+  A step with two launches sends what it can; a popped entry that can send
+  nothing (a start rewrote its step meanwhile) is a no-op.
+
+Order and liveness. The launch FIFO and the executor's DMA queue keep launch
+order; a stop, drain or abort pending in the DMA is
+answered before the step that replaces or ends it. A quiesce is answered
+later, but while one of an entry is unanswered the executor launches only
+further quiesces of that entry (kicks aside: a reset's next steps wait for its
+answer, and only a reset supersedes a reset or a transmit abort), and those
+wait at the DMA queue's head until the active quiesce is answered (D0 takes
+the finished quiesce before any command). A held launch always frees:
+a token passes the engine in bounded time (one token in flight per engine; it
+enters R0 or T0 in a cycle with no byte or request to issue and waits for no
+bit clock or map entry), and of three DMA steps out only the newest can wait
+without bound (a stop on an empty ring); each older one is answered at once
+(start, clear), once its channel's service in flight has completed (quiesce)
+or when the newer step reaches the DMA (stop, drain, abort). A reset that
+supersedes a reset waits for the earlier quiesce's answer only through the
+count; its own quiesce is queued behind it in the DMA anyway. The transmit
+stop's last step is ``DmaDrain`` (the engine stopped and every sent frame
+written back); the transmit abort rewinds once the engine has stopped.
+
+The steps of each op:
 
 =======  =================================================  =================================================
 Op       Receive                                            Transmit
@@ -1234,11 +1308,13 @@ rx wp, rx rp,       1,024 x 14/13/12/23     2P    1 wr + 1 rd / cyc, bypass  2P_
 tx wp, tx rp mirr.  (8 x ...)
 rx, tx dma state    1,024 x 128 (8 x 128)   1P    1 rd or 1 wr / cyc         2 x 1P_1024x64 each
 rx, tx req FIFO     1,024 x 10 (8 x 3)       2P    1 push + 1 pop / cyc       2P_1024x16 each
+rx, tx cmd state    1,024 x 16 (8 x 16)      2P    1 rd + 1 wr / cyc          2P_1024x16 each
+rx, tx launch FIFO  1,024 x 10 (8 x 3)       2P    1 push + 1 pop / cyc       2P_1024x16 each
 ==================  ======================  ====  =========================  ======================================
 
-Line-card macro area from the Liberty files: about 6.8 mm2 (maps 0.9,
+Line-card macro area from the Liberty files: about 7.4 mm2 (maps 0.9,
 contexts 1.8, configuration 0.9, pools and tags 1.1, mirrors 0.7, DMA state
-1.1, request FIFOs 0.3). Software writes to a channel's pool registers go to
+1.1, request FIFOs 0.3, command state and launch FIFOs 0.6). Software writes to a channel's pool registers go to
 both the engine's and the DMA's configuration RAM, so each RAM has one hardware
 reader. Minimal needs one macro per pool (2 KB) and flops elsewhere.
 
@@ -1339,6 +1415,10 @@ wbm work queue              4      four transactions outstanding
 wbm fenced queue            8      status + event per frame end; completions wait when full
 event staging FIFO          16     bursts of 16 highways or frame ends; its sources' drops counted
 command FIFO                8      slave stalls when full; only reset makes the executor wait
+executor token, DMA queues  8      E0 keeps a place for every event in E1..E3 and its own
+executor CMD_DONE queue     16     two per event in E1..E3 and its own
+executor launch FIFOs       1,024  each entry at most once (``queued``)
+dma completion FIFO         4      a command item keeps two places, any other item one
 ==========================  =====  ==============================================================
 
 Longest combinational paths at 80 MHz
