@@ -52,16 +52,11 @@ package mdh_pkg;
     CmdKick  = 3'd5
   } cmd_op_e;
 
-  // Every step the command executor launches carries the tag of its command; the unit
-  // echoes it, so a completion of an ended command is recognised and dropped.
-  localparam int unsigned CmdTagW = 2;
-  typedef logic [CmdTagW-1:0] cmd_tag_t;
-
+  // A command, an engine token or its answer.
   typedef struct packed {
     cmd_op_e          op;
     logic             dir;   // 0 receive, 1 transmit
     logic [ChanW-1:0] chan;
-    cmd_tag_t         tag;   // engine tokens and their completions; 0 in the CMD FIFO
   } cmd_t;
 
   // CMD_DONE INFO [5:4].
@@ -71,17 +66,23 @@ package mdh_pkg;
     CmdDoneRefused = 2'd2   // a command was already held
   } cmd_result_e;
 
+  // DMA steps of one channel and direction launched and not answered, kicks aside: a
+  // launch waits while the count is full.
+  localparam int unsigned CmdDmaOutW = 2;
+  localparam logic [CmdDmaOutW-1:0] CmdDmaOutFull = '1;
+
   // Command executor state of one channel and direction (a RAM entry).
   typedef struct packed {
-    cmd_op_e    run_op;    // running command, CmdNone: none
-    logic [1:0] step;      // its step
-    logic       wait_tok;  // the step waits for the engine
-    logic       wait_dma;  // ... and for the DMA
-    cmd_tag_t   tag;       // tag of the running (or last) command
-    cmd_op_e    held_op;   // held command, CmdNone: none
-    logic       tok_todo;  // the step's token is still to be launched
-    logic       dma_todo;  // ... its DMA step
-    logic       queued;    // the entry is in the launch FIFO of its direction
+    cmd_op_e               run_op;    // running command, CmdNone: none
+    logic [1:0]            step;      // its step
+    logic                  wait_tok;  // the step waits for the engine
+    logic                  wait_dma;  // ... and for the DMA
+    cmd_op_e               held_op;   // held command, CmdNone: none
+    logic                  tok_todo;  // the step's token is still to be launched
+    logic                  dma_todo;  // ... its DMA step
+    logic                  queued;    // the entry is in the launch FIFO of its direction
+    logic                  tok_out;   // a token launched and not answered
+    logic [CmdDmaOutW-1:0] dma_out;   // DMA steps launched and not answered
   } cmd_ent_t;
 
   ////// DMA commands (from the command executor) //////
@@ -101,10 +102,10 @@ package mdh_pkg;
     dma_op_e          op;
     logic             dir;
     logic [ChanW-1:0] chan;
-    cmd_tag_t         tag;
   } dma_cmd_t;
 
-  // The one DMA step a channel and direction may have pending; a newer one replaces it.
+  // The one DMA step a channel and direction may have pending; a newer step (not a kick)
+  // answers it, then replaces or ends it.
   typedef enum logic [1:0] {
     PendNone  = 2'd0,
     PendStop  = 2'd1,  // DmaStop
@@ -504,8 +505,7 @@ package mdh_pkg;
     logic [ChanW-1:0]   chan;
     logic [SvcIdxW-1:0] svc;
     logic               drop;      // popped channel parked or in error
-    dma_op_e            op;
-    cmd_tag_t           tag;       // command, or the quiesce answered
+    dma_op_e            op;        // command, or the quiesce answered
     logic               sw_we;
     logic [15:0]        sw_addr;
     logic [31:0]        sw_wdata;

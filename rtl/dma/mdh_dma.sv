@@ -104,15 +104,16 @@ module mdh_dma
   );
 
   ////// Output FIFOs: request-bit ops, events, command completions //////
-  logic ctl_push, ev_push, cd_push;
+  logic ctl_push, ev_push, cd0_push, cd1_push;
   dma_ctl_t ctl_in, ctl_head;
-  event_t   ev_in;
-  dma_cmd_t cd_in;
+  event_t ev_in;
+  dma_cmd_t cd0_in, cd1_in;
   logic ctl_valid, ctl_ready;
-  logic [1:0] ctl_cnt, ev_cnt, cd_cnt;
-  logic ctl_full, ev_full, cd_full;  // places are reserved before a push (counts)
+  logic [1:0] ctl_cnt, ev_cnt;
+  logic [2:0] cd_cnt;
+  logic ctl_full, ev_full;  // places are reserved before a push (counts)
   logic unused_full;
-  assign unused_full = &{1'b0, ctl_full, ev_full, cd_full};
+  assign unused_full = &{1'b0, ctl_full, ev_full};
 
   mdh_fifo #(
     .Width($bits(dma_ctl_t)),
@@ -152,19 +153,21 @@ module mdh_dma
     .full_o (ev_full)
   );
 
-  mdh_fifo #(
+  // Step answers: a command item may push two (a replaced step's, then its own).
+  mdh_fifo_w2 #(
     .Width($bits(dma_cmd_t)),
-    .Depth(2)
+    .Depth(4)
   ) u_cd_fifo (
     .clk_i,
     .rst_ni,
-    .push_i (cd_push),
-    .data_i (cd_in),
+    .push0_i(cd0_push),
+    .data0_i(cd0_in),
+    .push1_i(cd1_push),
+    .data1_i(cd1_in),
+    .pop_i  (cmd_done.ready),
     .valid_o(cmd_done.valid),
     .data_o (cmd_done.data),
-    .pop_i  (cmd_done.ready),
-    .count_o(cd_cnt),
-    .full_o (cd_full)
+    .count_o(cd_cnt)
   );
 
   ////// Scheduler, completions and commands, service pipeline //////
@@ -199,8 +202,10 @@ module mdh_dma
     .ctl_o          (ctl_in),
     .ev_push_o      (ev_push),
     .ev_o           (ev_in),
-    .cd_push_o      (cd_push),
-    .cd_o           (cd_in),
+    .cd0_push_o     (cd0_push),
+    .cd0_o          (cd0_in),
+    .cd1_push_o     (cd1_push),
+    .cd1_o          (cd1_in),
     .tx_reset_o     (txb_block),
     .tx_reset_chan_o(tx_reset_chan)
   );

@@ -18,22 +18,23 @@ module mdh_dma_cpl
   output dma_ctl_t ctl_o,
   output logic ev_push_o,
   output event_t ev_o,
-  output logic cd_push_o,
-  output dma_cmd_t cd_o,
+  output logic cd0_push_o,  // step answers, cd0 first
+  output dma_cmd_t cd0_o,
+  output logic cd1_push_o,
+  output dma_cmd_t cd1_o,
   output logic tx_reset_o,  // transmit channel reset: clear its wp mirror,
   output logic [ChanW-1:0] tx_reset_chan_o  // hold the buffer's pool port
 );
   localparam int unsigned RxStW = $bits(dma_rx_state_t);
   localparam int unsigned TxStW = $bits(dma_tx_state_t);
 
-  // Completions and commands use the item's kind, channel, table index, op and tag.
+  // Completions and commands use the item's kind, channel, table index and op.
   /* verilator lint_off UNUSEDSIGNAL */
   dma_item_t s1_q;
   /* verilator lint_on UNUSEDSIGNAL */
   dma_svc_ent_t s1_ent_q;
   logic lk_err, lk_halt, lk_kick, lk_berr;
   dma_pend_e lk_pend, f_pend;
-  cmd_tag_t lk_ptag;
   logic f_set_err, f_clr_err, f_set_halt, f_clr_halt, f_set_kick, f_clr_kick;
   logic f_clr_berr, f_pend_wr;
 
@@ -50,7 +51,6 @@ module mdh_dma_cpl
     .kick_o        (lk_kick),
     .berr_o        (lk_berr),
     .pend_o        (lk_pend),
-    .ptag_o        (lk_ptag),
     .set_err_i     (f_set_err),
     .clr_err_i     (f_clr_err),
     .set_halt_i    (f_set_halt),
@@ -60,7 +60,6 @@ module mdh_dma_cpl
     .clr_berr_i    (f_clr_berr),
     .pend_wr_i     (f_pend_wr),
     .pend_i        (f_pend),
-    .ptag_i        (s1_q.tag),
     .bus_err_i     (wbi.err_set),
     .bus_err_dir_i (wbi.err_set_dir),
     .bus_err_chan_i(wbi.err_set_chan),
@@ -81,7 +80,7 @@ module mdh_dma_cpl
   svc_op_e rx_ctl_op, tx_ctl_op;
   fen_entry_t rx_fen;
   event_t rx_ev, tx_ev;
-  logic tx_ev_valid, tx_pend_done, pend_done;
+  logic tx_ev_valid, tx_pend_done, pend_done, pend_repl, own_done;
   dma_op_e pend_op;
   dma_rx_state_t rx_st_done;
   dma_tx_state_t tx_st_done;
@@ -154,8 +153,11 @@ module mdh_dma_cpl
     .pend_done_o (tx_pend_done)
   );
 
-  // The pending step is answered with its own tag.
+  // Whoever clears the pending step answers it, with its op: the completion whose D1
+  // finds its condition met, or a newer step other than a kick, which answers it before
+  // its own answer (start and clear never find one: a reset's quiesce comes first).
   assign pend_done = s1_cpl && (s1_q.dir ? tx_pend_done : rx_pend_done);
+  assign pend_repl = s1_cmd && (s1_q.op != DmaKick) && (lk_pend != PendNone);
   always_comb begin
     case (lk_pend)
       PendDrain: pend_op = DmaDrain;
@@ -170,15 +172,17 @@ module mdh_dma_cpl
     ctl_o      = '{dir: s1_q.dir, op: SvcUnpark, chan: s1_q.chan};
     ev_push_o  = 1'b0;
     ev_o       = s1_q.dir ? tx_ev : rx_ev;
-    cd_push_o  = 1'b0;
-    cd_o       = '{op: s1_q.op, dir: s1_q.dir, chan: s1_q.chan, tag: s1_q.tag};
+    cd0_push_o = 1'b0;
+    cd0_o      = '{op: s1_q.op, dir: s1_q.dir, chan: s1_q.chan};
+    cd1_push_o = 1'b0;
+    cd1_o      = '{op: s1_q.op, dir: s1_q.dir, chan: s1_q.chan};
+    own_done   = 1'b0;
     if (s1_cpl) begin
       ctl_push_o = !s1_cont;  // a continuation stays queued and is served at once
       ctl_o.op   = s1_q.dir ? tx_ctl_op : rx_ctl_op;
       ev_push_o  = s1_q.dir ? tx_ev_valid : rx_ev_valid;
-      cd_push_o  = pend_done;
-      cd_o.op    = pend_op;
-      cd_o.tag   = lk_ptag;
+      cd0_push_o = pend_done;
+      cd0_o.op   = pend_op;
     end else if (s1_drop) begin
       ctl_push_o = 1'b1;
       ctl_o.op   = lk_err ? SvcError : SvcDone;
@@ -195,18 +199,18 @@ module mdh_dma_cpl
           fence_tag: '0
       };
     end else if (it.valid && (s1_q.kind == ItQdone)) begin
-      cd_push_o = 1'b1;
+      cd0_push_o = 1'b1;
     end else if (s1_cmd) begin
       case (s1_q.op)
         DmaStart, DmaKick: begin
           ctl_push_o = 1'b1;
-          cd_push_o  = 1'b1;
+          own_done   = 1'b1;
         end
         DmaStop, DmaDrain: ctl_push_o = 1'b1;
         DmaClear: begin
           ctl_push_o = 1'b1;
           ctl_o.op   = SvcClear;
-          cd_push_o  = 1'b1;
+          own_done   = 1'b1;
         end
         DmaAbort: begin
           // A transmit abort clears the quiesce's error, not a bus error: a channel in
@@ -216,6 +220,14 @@ module mdh_dma_cpl
         end
         default: ;  // DmaQuiesce completes later
       endcase
+      // The replaced or ended step's answer goes first.
+      if (pend_repl) begin
+        cd0_push_o = 1'b1;
+        cd0_o.op   = pend_op;
+        cd1_push_o = own_done;
+      end else begin
+        cd0_push_o = own_done;
+      end
     end
   end
 
@@ -230,8 +242,8 @@ module mdh_dma_cpl
     f_clr_halt = s1_start;
     f_set_kick = s1_start || (s1_cmd && (s1_q.op == DmaKick));
     f_clr_kick = s1_clear || (s1_svc && !s1_drop);
-    // At most one pending step: every command but a kick replaces it, and its answer
-    // ends it.
+    // At most one pending step: every command but a kick answers and replaces it, and
+    // the completion that answers it ends it.
     f_pend_wr  = (s1_cmd && (s1_q.op != DmaKick)) || pend_done;
     if (s1_stop) begin
       f_pend = PendStop;

@@ -1,7 +1,7 @@
 // Per-channel DMA flags of both directions, in flops because commands change
 // them while a service of the channel is in flight: error (cancels queued
 // work), bus error (error that only a reset clears), halt (no descriptor fetch),
-// kick (descriptors given), and the one pending step with its command tag.
+// kick (descriptors given), and the one pending step.
 module mdh_dma_flags
   import mdh_pkg::*, mdh_cfg_pkg::*;
 (
@@ -15,7 +15,6 @@ module mdh_dma_flags
   output logic kick_o,
   output logic berr_o,
   output dma_pend_e pend_o,
-  output cmd_tag_t ptag_o,
   input logic set_err_i,
   input logic clr_err_i,
   input logic set_halt_i,
@@ -23,9 +22,8 @@ module mdh_dma_flags
   input logic set_kick_i,
   input logic clr_kick_i,
   input logic clr_berr_i,
-  input logic pend_wr_i,  // a newer step replaces the pending one
+  input logic pend_wr_i,  // the pending step is answered or replaced
   input dma_pend_e pend_i,
-  input cmd_tag_t ptag_i,
   // ERR seen by the master.
   input logic bus_err_i,
   input logic bus_err_dir_i,
@@ -35,14 +33,12 @@ module mdh_dma_flags
   logic [1:0][NumChannels-1:0] err_q, halt_q, kick_q, berr_q;
   // Packed, so synthesis keeps them as flops: the reset clears every entry at once.
   dma_pend_e [1:0][NumChannels-1:0] pend_q;
-  cmd_tag_t  [1:0][NumChannels-1:0] ptag_q;
 
   assign err_o      = err_q[dir_i][chan_i];
   assign halt_o     = halt_q[dir_i][chan_i];
   assign kick_o     = kick_q[dir_i][chan_i];
   assign berr_o     = berr_q[dir_i][chan_i];
   assign pend_o     = pend_q[dir_i][chan_i];
-  assign ptag_o     = ptag_q[dir_i][chan_i];
   assign err_bits_o = err_q;
 
   // Channels leave reset halted: nothing is fetched before the first start.
@@ -53,7 +49,6 @@ module mdh_dma_flags
       kick_q <= '0;
       berr_q <= '0;
       pend_q <= {2 * NumChannels{PendNone}};
-      ptag_q <= '0;
     end else begin
       if (clr_err_i) begin
         err_q[dir_i][chan_i] <= 1'b0;
@@ -82,7 +77,6 @@ module mdh_dma_flags
       end
       if (pend_wr_i) begin
         pend_q[dir_i][chan_i] <= pend_i;
-        ptag_q[dir_i][chan_i] <= ptag_i;
       end
     end
   end

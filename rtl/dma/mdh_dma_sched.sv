@@ -16,7 +16,7 @@ module mdh_dma_sched
         mdh_dma_tbl_if.sched        tbl,
   input logic                 [1:0] ctl_cnt_i,
   input logic                 [1:0] ev_cnt_i,
-  input logic                 [1:0] cd_cnt_i,
+  input logic                 [2:0] cd_cnt_i,
   input logic                       txb_empty_i
 );
   logic s1_valid_q;
@@ -30,7 +30,6 @@ module mdh_dma_sched
   logic [ChanW-1:0] cont_chan_q;
   logic q_active_q, q_dir_q, poke_valid_q, poke_dir_q;
   logic [ChanW-1:0] q_chan_q, poke_chan_q;
-  cmd_tag_t q_tag_q;
   logic q_match_tb, q_ready;
 
   assign wbi.q_dir  = q_dir_q;
@@ -59,11 +58,17 @@ module mdh_dma_sched
 
   assign cmd_data = cmd.data;
 
-  // Every item but a register access may push one op, one event, one completion
-  // and one fenced write in S1: keep a place for it and for the item now in S1.
+  // Every item but a register access may push one op, one event, one step answer
+  // and one fenced write in S1: keep a place for it and for the item now in S1. A
+  // command may push two answers (a replaced pending step's, then its own).
+  logic [2:0] s1_cd;
+  logic cmd_cd_ok;
+
+  assign s1_cd = !s1_valid_q ? 3'd0 : (s1_q.kind == ItCmd) ? 3'd2 : 3'd1;
   assign out_ok = ({1'b0, ctl_cnt_i} + 3'(s1_valid_q) < 3'd2) &&
-      ({1'b0, ev_cnt_i} + 3'(s1_valid_q) < 3'd2) && ({1'b0, cd_cnt_i} + 3'(s1_valid_q) < 3'd2) &&
+      ({1'b0, ev_cnt_i} + 3'(s1_valid_q) < 3'd2) && ({1'b0, cd_cnt_i} + {1'b0, s1_cd} < 4'd4) &&
       (wbi.fen_free >= 4'd2);
+  assign cmd_cd_ok = ({1'b0, cd_cnt_i} + {1'b0, s1_cd} + 4'd2) <= 4'd4;
 
   always_comb begin
     cpl_any  = 1'b0;
@@ -106,7 +111,8 @@ module mdh_dma_sched
         sel_qdone = 1'b1;
       end else if (out_ok && poke_valid_q) begin
         sel_poke = 1'b1;
-      end else if (out_ok && cmd.valid && !(q_active_q && (cmd_data.op == DmaQuiesce)) &&
+      end else if (out_ok && cmd_cd_ok && cmd.valid &&
+                   !(q_active_q && (cmd_data.op == DmaQuiesce)) &&
                    !(s1_valid_q && (s1_q.kind == ItCmd))) begin
         sel_cmd = 1'b1;
       end else if (cfg.req) begin
@@ -150,7 +156,6 @@ module mdh_dma_sched
       d0_item.dir  = q_dir_q;
       d0_item.chan = q_chan_q;
       d0_item.op   = DmaQuiesce;
-      d0_item.tag  = q_tag_q;
     end else if (sel_poke) begin
       d0_item.kind = ItPoke;
       d0_item.dir  = poke_dir_q;
@@ -160,7 +165,6 @@ module mdh_dma_sched
       d0_item.dir  = cmd_data.dir;
       d0_item.chan = cmd_data.chan;
       d0_item.op   = cmd_data.op;
-      d0_item.tag  = cmd_data.tag;
     end else if (sel_sw) begin
       d0_item.kind = ItSw;
       d0_item.dir  = cfg.addr[12];
@@ -249,7 +253,6 @@ module mdh_dma_sched
     if (it.q_set) begin
       q_dir_q  <= s1_q.dir;
       q_chan_q <= s1_q.chan;
-      q_tag_q  <= s1_q.tag;
     end
     if (it.poke_chan_set) begin
       poke_dir_q  <= s1_q.dir;

@@ -35,7 +35,6 @@ module mdh_cmd
     ev_kind_e         kind;
     cmd_op_e          op;
     dma_op_e          dma_op;
-    cmd_tag_t         tag;
     logic             dir;
     logic [ChanW-1:0] chan;
   } item_t;
@@ -90,7 +89,7 @@ module mdh_cmd
   assign rx_tok_ok = ((OutCntW + 1)'(rx_tok_cnt) + n_flight) <= (OutCntW + 1)'(OutDepth);
   assign tx_tok_ok = ((OutCntW + 1)'(tx_tok_cnt) + n_flight) <= (OutCntW + 1)'(OutDepth);
 
-  // A kick's completion is not waited for: dropped here.
+  // A kick's answer is not waited for or counted: dropped here.
   assign kick_done = dma_done.valid && (dma_done.data.op == DmaKick);
 
   // The first event that is valid and has room, in priority order; a launch that
@@ -141,20 +140,17 @@ module mdh_cmd
         kind: EvCmd,
         op: cmd.data.op,
         dma_op: DmaKick,
-        tag: '0,
         dir: cmd.data.dir,
         chan: cmd.data.chan
     };
     if (take_rx || take_tx) begin
       e0_item.kind = EvTokDone;
       e0_item.op   = take_rx ? rx_tok_done.data.op : tx_tok_done.data.op;
-      e0_item.tag  = take_rx ? rx_tok_done.data.tag : tx_tok_done.data.tag;
       e0_item.dir  = take_tx;
       e0_item.chan = take_rx ? rx_tok_done.data.chan : tx_tok_done.data.chan;
     end else if (take_dma) begin
       e0_item.kind   = EvDmaDone;
       e0_item.dma_op = dma_done.data.op;
-      e0_item.tag    = dma_done.data.tag;
       e0_item.dir    = dma_done.data.dir;
       e0_item.chan   = dma_done.data.chan;
     end else if (take_lq_rx || take_lq_tx) begin
@@ -242,7 +238,6 @@ module mdh_cmd
     .is_launch_i(s2_valid_q && (s2_q.kind == EvLaunch)),
     .op_i       (s2_q.op),
     .dma_op_i   (s2_q.dma_op),
-    .tag_i      (s2_q.tag),
     .dir_i      (s2_q.dir),
     .ent_i      (s2_ent),
     .ent_o      (s2_ent_new),
@@ -309,14 +304,14 @@ module mdh_cmd
   );
 
   ////// Output queues //////
-  cmd_t tok_out;
-  dma_cmd_t dma_out;
+  cmd_t tok_data;
+  dma_cmd_t dma_data;
   post_t post0, post1, post_head;
   logic post_valid, unused_full;
   logic rx_tok_full, tx_tok_full, dma_full;
 
-  assign tok_out = '{op: s2_ent.run_op, dir: s2_q.dir, chan: s2_q.chan, tag: s2_ent.tag};
-  assign dma_out = '{op: s2_dma_op, dir: s2_q.dir, chan: s2_q.chan, tag: s2_ent.tag};
+  assign tok_data = '{op: s2_ent.run_op, dir: s2_q.dir, chan: s2_q.chan};
+  assign dma_data = '{op: s2_dma_op, dir: s2_q.dir, chan: s2_q.chan};
   assign post0 = '{op: s2_post0_op, res: s2_post0_res, dir: s2_q.dir, chan: s2_q.chan};
   assign post1 = '{op: s2_post1_op, res: CmdDoneEnded, dir: s2_q.dir, chan: s2_q.chan};
   assign unused_full = &{1'b0, rx_tok_full, tx_tok_full, dma_full};  // room checked at E0
@@ -328,7 +323,7 @@ module mdh_cmd
     .clk_i,
     .rst_ni,
     .push_i (s2_valid_q && s2_tok && !s2_q.dir),
-    .data_i (tok_out),
+    .data_i (tok_data),
     .full_o (rx_tok_full),
     .pop_i  (rx_tok.ready),
     .valid_o(rx_tok.valid),
@@ -343,7 +338,7 @@ module mdh_cmd
     .clk_i,
     .rst_ni,
     .push_i (s2_valid_q && s2_tok && s2_q.dir),
-    .data_i (tok_out),
+    .data_i (tok_data),
     .full_o (tx_tok_full),
     .pop_i  (tx_tok.ready),
     .valid_o(tx_tok.valid),
@@ -358,7 +353,7 @@ module mdh_cmd
     .clk_i,
     .rst_ni,
     .push_i (s2_valid_q && s2_dma),
-    .data_i (dma_out),
+    .data_i (dma_data),
     .full_o (dma_full),
     .pop_i  (dma_cmd.ready),
     .valid_o(dma_cmd.valid),
@@ -393,6 +388,6 @@ module mdh_cmd
           fence_tag: '0
       };
 
-  // Token completions come on the stream of their direction; commands carry no tag.
-  wire unused_in = &{1'b0, rx_tok_done.data.dir, tx_tok_done.data.dir, cmd.data.tag};
+  // Token answers come on the stream of their direction.
+  wire unused_in = &{1'b0, rx_tok_done.data.dir, tx_tok_done.data.dir};
 endmodule

@@ -10,13 +10,12 @@ module mdh_cmd_step
   input  logic              is_launch_i,  // the entry's turn in its launch FIFO
   input  cmd_op_e           op_i,         // command op, or the token op completed
   input  dma_op_e           dma_op_i,     // DMA op completed
-  input  cmd_tag_t          tag_i,        // tag echoed by the unit
   input  logic              dir_i,
   input  cmd_ent_t          ent_i,
   output cmd_ent_t          ent_o,
   output logic              wr_o,         // the entry changes
   output logic              lq_o,         // put the entry into its launch FIFO
-  output logic              tok_o,        // launch the token {ent_i.run_op, ent_i.tag}
+  output logic              tok_o,        // launch the token ent_i.run_op
   output logic              dma_o,        // launch DMA step dma_op_o
   output dma_op_e           dma_op_o,
   output logic        [1:0] post_n_o,     // CMD_DONE events, 0..2, post0 first
@@ -65,17 +64,18 @@ module mdh_cmd_step
   step_t cur, nxt;
   cmd_ent_t e;
   logic start, next_step;
+  logic taken;  // an answer completes the running step's wait (seen by the checker)
   cmd_op_e start_op;
 
   assign cur = plan(ent_i.run_op, dir_i, ent_i.step);
 
   always_comb begin
-    logic match;
     e = ent_i;
     wr_o = 1'b0;
     start = 1'b0;
     next_step = 1'b0;
     start_op = op_i;
+    taken = 1'b0;
     tok_o = 1'b0;
     dma_o = 1'b0;
     dma_op_o = cur.dma_op;
@@ -83,12 +83,11 @@ module mdh_cmd_step
     post0_op_o = op_i;
     post0_res_o = CmdDoneOk;
     post1_op_o = ent_i.held_op;
-    match = 1'b0;
 
     if (is_cmd_i) begin
       if (op_i == CmdKick) begin
-        // Acts at once and is never held; its CMD_DONE is posted at once, outside
-        // the channel's command order.
+        // Acts at once and is never held or counted; its CMD_DONE is posted at once,
+        // outside the channel's command order.
         dma_o = 1'b1;
         dma_op_o = DmaKick;
         post_n_o = 2'd1;
@@ -110,21 +109,39 @@ module mdh_cmd_step
         post_n_o = 2'd1;
       end
     end else if (is_launch_i) begin
-      // Launch what the running step still has to launch; a step of an ended command
-      // was replaced by the later command's, so nothing stale goes out.
-      tok_o = ent_i.tok_todo;
-      dma_o = ent_i.dma_todo;
-      e.tok_todo = 1'b0;
-      e.dma_todo = 1'b0;
+      // Launch what the running step still has to launch and its unit can take; the
+      // rest waits for the answer that frees the unit. A step of an ended command was
+      // replaced by the later command's, so nothing stale goes out.
+      tok_o = ent_i.tok_todo && !ent_i.tok_out;
+      dma_o = ent_i.dma_todo && (ent_i.dma_out != CmdDmaOutFull);
+      if (tok_o) begin
+        e.tok_todo = 1'b0;
+        e.tok_out  = 1'b1;
+      end
+      if (dma_o) begin
+        e.dma_todo = 1'b0;
+        e.dma_out  = ent_i.dma_out + CmdDmaOutW'(1);
+      end
       e.queued = 1'b0;
       wr_o = 1'b1;
     end else if (is_tok_i || is_dma_i) begin
-      // A completion whose tag or op does not match the running step belongs to an
-      // ended command and is dropped.
-      match = (ent_i.run_op != CmdNone) && (tag_i == ent_i.tag) && (is_tok_i ?
-          (ent_i.wait_tok && (op_i == ent_i.run_op)) : (ent_i.wait_dma && (dma_op_i == cur.dma_op)));
-      if (match) begin
-        wr_o = 1'b1;
+      // Every answer is counted. It is the running step's own only if the step was
+      // launched to that unit, still waits for it, and no older answer of that unit
+      // is still out (each unit answers in launch order); any other belongs to an
+      // ended command.
+      wr_o = 1'b1;
+      if (is_tok_i) begin
+        e.tok_out = 1'b0;
+        taken = (ent_i.run_op != CmdNone) && ent_i.wait_tok && !ent_i.tok_todo && ent_i.tok_out &&
+            (op_i == ent_i.run_op);
+      end else begin
+        if (ent_i.dma_out != '0) begin
+          e.dma_out = ent_i.dma_out - CmdDmaOutW'(1);
+        end
+        taken = (ent_i.run_op != CmdNone) && ent_i.wait_dma && !ent_i.dma_todo &&
+            (ent_i.dma_out == CmdDmaOutW'(1)) && (dma_op_i == cur.dma_op);
+      end
+      if (taken) begin
         if (is_tok_i) begin
           e.wait_tok = 1'b0;
         end else begin
@@ -149,23 +166,29 @@ module mdh_cmd_step
       end
     end
 
+    // A start rewrites the command and its step, never the counts: answers of the ended
+    // command's steps are still to come.
     if (start) begin
       e.run_op = start_op;
-      e.step = 2'd0;
-      e.tag = ent_i.tag + CmdTagW'(1);
+      e.step   = 2'd0;
     end
-    // A new step waits for its completions and queues its launches; a pending launch
-    // of an ended command is overwritten here.
+    // A new step waits for its answers and queues its launches; a pending launch of an
+    // ended command is overwritten here.
     nxt = plan(e.run_op, dir_i, e.step);
     if (start || next_step) begin
       e.wait_tok = nxt.tok;
       e.wait_dma = nxt.dma;
       e.tok_todo = nxt.tok;
       e.dma_todo = nxt.dma;
+      wr_o = 1'b1;
+    end
+    // Into the launch FIFO whenever the entry is out of it with a launch its counts
+    // allow: at a start, or at the answer that frees a held launch's unit.
+    lq_o = !e.queued && ((e.tok_todo && !e.tok_out) || (e.dma_todo && (e.dma_out != CmdDmaOutFull)));
+    if (lq_o) begin
       e.queued = 1'b1;
       wr_o = 1'b1;
     end
-    lq_o  = (start || next_step) && !ent_i.queued;
     ent_o = e;
   end
 

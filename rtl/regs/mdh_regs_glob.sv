@@ -95,7 +95,6 @@ module mdh_regs_glob
   assign cmd_wr.op = cmd_op_e'(wdata_i[2:0]);
   assign cmd_wr.dir = wdata_i[8];
   assign cmd_wr.chan = wdata_i[16+:ChanW];
-  assign cmd_wr.tag = '0;  // the executor tags the steps
   assign cmd_ok = (wdata_i[2:0] >= 3'd1) && (wdata_i[2:0] <= 3'd5) && chan_in_range(wdata_i[25:16]);
 
   // The event queue moves only while the writer is off and idle.

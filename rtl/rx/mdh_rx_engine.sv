@@ -28,7 +28,6 @@ module mdh_rx_engine
     logic             valid;
     logic             tok;
     cmd_op_e          op;
-    cmd_tag_t         cmd_tag;  // a token's tag, echoed in its completion
     logic [ChanW-1:0] chan;
   } tag_t;
 
@@ -156,7 +155,6 @@ module mdh_rx_engine
   always_ff @(posedge clk_i) begin
     s3_q.tok <= s2_tok;
     s3_q.op <= s2_cmd.op;
-    s3_q.cmd_tag <= s2_cmd.tag;
     s3_q.chan <= s2_chan;
     s3_bits <= s2_bits;
     s3_n <= s2_n;
@@ -226,7 +224,6 @@ module mdh_rx_engine
   always_ff @(posedge clk_i) begin
     s4_q.tok <= s3_q.tok;
     s4_q.op <= s3_q.op;
-    s4_q.cmd_tag <= s3_q.cmd_tag;
     s4_q.chan <= s3_q.chan;
     s4_bits <= s3_bits;
     s4_n <= s3_n;
@@ -284,7 +281,6 @@ module mdh_rx_engine
   always_ff @(posedge clk_i) begin
     s4b_q.tok <= s4_q.tok;
     s4b_q.op <= s4_q.op;
-    s4b_q.cmd_tag <= s4_q.cmd_tag;
     s4b_q.chan <= s4_q.chan;
     s4b_bits <= s4_bits;
     s4b_n <= s4_n;
@@ -345,7 +341,6 @@ module mdh_rx_engine
   always_ff @(posedge clk_i) begin
     s5_q.tok <= s4b_q.tok;
     s5_q.op <= s4b_q.op;
-    s5_q.cmd_tag <= s4b_q.cmd_tag;
     s5_q.chan <= s4b_q.chan;
     s5_ctx <= '{k: s4b_k, l: l_next, p: s4b_p_merged};
     s5_cfg <= s4b_cfg;
@@ -417,7 +412,6 @@ module mdh_rx_engine
   always_ff @(posedge clk_i) begin
     s6_q.tok <= s5_q.tok;
     s6_q.op <= s5_q.op;
-    s6_q.cmd_tag <= s5_q.cmd_tag;
     s6_q.chan <= s5_q.chan;
     s6_ctx <= '{k: s5_ctx.k, l: s5_ctx.l, p: p_next};
     s6_data_addr <= fr_data_addr;
@@ -458,7 +452,6 @@ module mdh_rx_engine
   always_ff @(posedge clk_i) begin
     w_q.tok <= s6_q.tok;
     w_q.op <= s6_q.op;
-    w_q.cmd_tag <= s6_q.cmd_tag;
     w_q.chan <= s6_q.chan;
     w_ctx <= s6_ctx;
   end
@@ -500,7 +493,7 @@ module mdh_rx_engine
   logic [2:0] ev_fifo_count;
   cmd_t tok_fifo_data, tok_done_entry;
 
-  assign tok_done_entry = '{op: s6_q.op, dir: 1'b0, chan: s6_q.chan, tag: s6_q.cmd_tag};
+  assign tok_done_entry = '{op: s6_q.op, dir: 1'b0, chan: s6_q.chan};
   event_t lost_ev, ev_fifo_data;
 
   mdh_fifo #(
@@ -550,5 +543,5 @@ module mdh_rx_engine
 
   // Unused: the aligned flag (the highway already replaced unaligned bytes by 0xFF).
   logic unused;
-  assign unused = &{1'b0, tok_fifo_count, ev_fifo_count, s2_cmd.dir, w_q.tok, w_q.op, w_q.cmd_tag};
+  assign unused = &{1'b0, tok_fifo_count, ev_fifo_count, s2_cmd.dir, w_q.tok, w_q.op};
 endmodule

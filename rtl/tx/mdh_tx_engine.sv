@@ -30,7 +30,6 @@ module mdh_tx_engine
     logic             valid;
     logic             tok;
     cmd_op_e          op;
-    cmd_tag_t         cmd_tag;  // a token's tag, echoed in its completion
     logic             ctx;      // uses a channel context (mapped and enabled, or a token)
     logic [ChanW-1:0] chan;
     logic [HwyW-1:0]  hwy;
@@ -121,7 +120,6 @@ module mdh_tx_engine
     arrive.valid = s2_valid;
     arrive.tok = s2_tok;
     arrive.op = s2_cmd.op;
-    arrive.cmd_tag = s2_cmd.tag;
     arrive.hwy = s2_hwy;
     arrive.line_ok = s2_ok;
     arrive.fill = !s2_tok && s2_fill;
@@ -434,13 +432,13 @@ module mdh_tx_engine
   assign svc.req_chan = s9_q.chan;
 
   ////// Token completions and events //////
-  // Every token is answered once it has passed, with its tag; what a stop or an abort
+  // Every token is answered once it has passed; what a stop or an abort
   // then takes (the pool to drain, the abort on the line) shows in the rp mirror's
   // stopped bit, which the DMA waits for.
   cmd_t done_entry, tok_fifo_data;
   logic tok_fifo_valid;
   logic [1:0] tok_fifo_count;
-  assign done_entry = '{op: s9_q.op, dir: 1'b1, chan: s9_q.chan, tag: s9_q.cmd_tag};
+  assign done_entry = '{op: s9_q.op, dir: 1'b1, chan: s9_q.chan};
 
   mdh_fifo #(
     .Width($bits(cmd_t)),
