@@ -1040,7 +1040,16 @@ master) runs its host memory on ``mdh_wb_mem_bfm``: seeds 1..4 at latency
 1..3, then latency 0 for every beat (with and without STALL) and 0..3, extra
 errors (``+more_errs=1``: a status write, a descriptor fetch, 5 % of one ring's
 accesses) in answer-all and drop mode; a run with latency 0 needs 1,000 answers
-in the accepting clock, a drop run at least one answer dropped after an ERR.
+in the accepting clock, a drop run at least one answer dropped after an ERR;
+each run ends with receive stops each followed by a reset at a different gap,
+each stop answered once and before the quiesce, at least once by the quiesce
+and once by its own completion. ``tb_mdh_regs`` (register slave, command
+executor, event queue) models the engines' and the DMA's step answers
+(architecture.rst, Commands; DMA engine, Commands) and checks every launch and
+CMD_DONE against the command rules; its command tests include resets
+superseding each other behind a DMA that answers late (three DMA steps out, a
+step waiting for the full count) and commands of one channel behind another
+channel's slow quiesce.
 
 Top-level tests (``tb_mdh_top``, both configurations unless noted):
 

@@ -38,8 +38,11 @@ UNITS = [
     ("unit_hwy_txoff_minimal", "tb_mdh_hwy", "dv/unit/hwy/tb.f", "minimal", [3], ["-GTxOff=1"]),
     ("unit_tsmap_linecard", "tb_mdh_tsmap", "dv/unit/tsmap/tb.f", "linecard", [1]),
     ("unit_tsmap_minimal", "tb_mdh_tsmap", "dv/unit/tsmap/tb.f", "minimal", [2]),
-    ("unit_regs_linecard", "tb_mdh_regs", "dv/unit/regs/tb.f", "linecard", [1, 2, 9, 19, 23, 33]),
-    ("unit_regs_minimal", "tb_mdh_regs", "dv/unit/regs/tb.f", "minimal", [3, 9, 19, 23, 33]),
+    # regs seeds 4, 45 (minimal) and 5, 14, 97, 104 (line-card): an ended reset's late quiesce
+    # answer once taken as a newer reset's (steps were matched by a 2-bit tag)
+    ("unit_regs_linecard", "tb_mdh_regs", "dv/unit/regs/tb.f", "linecard",
+     [1, 2, 9, 19, 23, 33, 5, 14, 97, 104]),
+    ("unit_regs_minimal", "tb_mdh_regs", "dv/unit/regs/tb.f", "minimal", [3, 9, 19, 23, 33, 4, 45]),
 ]
 
 # Top-level cases: every case of a configuration except the long full-load runs,

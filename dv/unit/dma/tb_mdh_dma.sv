@@ -632,6 +632,9 @@ module tb_mdh_dma;
   dma_cmd_t cmd_q[$];
   int cmd_sent = 0, cmd_done_n = 0;
   int done_cnt[string];
+  dma_cmd_t done_log[$];  // every answer, in order
+  int n_repl = 0;  // pending steps answered by a newer step at its D1
+  always @(posedge clk) if (rst_n && u_dma.u_cpl.pend_repl) n_repl++;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -656,6 +659,7 @@ module tb_mdh_dma;
         dma_cmd_t d;
         d = dma_cmd_done.data;
         cmd_done_n++;
+        done_log.push_back(d);
         done_cnt[$sformatf("%0d.%0d.%0d", d.op, d.dir, d.chan)]++;
       end
       dma_cmd_done.ready <= ($urandom_range(3, 0) != 0);
@@ -663,11 +667,11 @@ module tb_mdh_dma;
   end
 
   task automatic send_cmd(dma_op_e op, int c);
-    cmd_q.push_back('{op: op, dir: 1'b0, chan: ChanW'(c), tag: '0});
+    cmd_q.push_back('{op: op, dir: 1'b0, chan: ChanW'(c)});
   endtask
 
   task automatic send_cmd1(dma_op_e op, bit dir, int c);
-    cmd_q.push_back('{op: op, dir: dir, chan: ChanW'(c), tag: '0});
+    cmd_q.push_back('{op: op, dir: dir, chan: ChanW'(c)});
   endtask
 
   task automatic wait_done(dma_op_e op, int c);
@@ -1139,6 +1143,61 @@ module tb_mdh_dma;
       end
     join_any
     disable fork;
+    // A reset timed into a receive stop's last service (architecture.rst, DMA engine,
+    // Commands): the stop is answered once and before the quiesce, by the quiesce when it
+    // comes first, else by the stop's completion.
+    begin
+      int by_quiesce, by_cpl;
+      by_quiesce = 0;
+      by_cpl = 0;
+      for (int k = 0; k < 4; k++) begin
+        int c, gap, repl0, at_stop, at_q;
+        c = 2 * k;
+        gap = (k == 3) ? 200 : 6 * k + $urandom_range(5);
+        eng_pause[c] = 1;
+        clr_stop = 1;
+        clr_done = 0;
+        clr_req = c;
+        while (!clr_done) @(posedge clk);
+        repl0 = n_repl;
+        done_log.delete();
+        send_cmd(DmaStop, c);
+        repeat (gap) @(posedge clk);
+        send_cmd(DmaQuiesce, c);
+        fork
+          begin
+            wait_done(DmaStop, c);
+            wait_done(DmaQuiesce, c);
+          end
+          begin
+            repeat (5000) @(posedge clk);
+            fail($sformatf("ch%0d: stop and quiesce not both answered", c));
+          end
+        join_any
+        disable fork;
+        repeat (50) @(posedge clk);
+        at_stop = -1;
+        at_q = -1;
+        foreach (done_log[i]) begin
+          if (done_log[i].chan == ChanW'(c) && !done_log[i].dir) begin
+            if (done_log[i].op == DmaStop) begin
+              if (at_stop >= 0) fail($sformatf("ch%0d: stop answered twice", c));
+              at_stop = i;
+            end
+            if (done_log[i].op == DmaQuiesce) at_q = i;
+          end
+        end
+        if (at_stop < 0 || at_q < 0 || at_stop > at_q)
+          fail($sformatf("ch%0d: stop answered after the quiesce that ended it", c));
+        if (n_repl != repl0) by_quiesce++;
+        else by_cpl++;
+        send_cmd(DmaClear, c);
+        wait_done(DmaClear, c);
+      end
+      $display("stop then reset: stop answered %0d times by the quiesce, %0d by its completion",
+               by_quiesce, by_cpl);
+      if (by_quiesce == 0 || by_cpl == 0) fail("stop then reset: one way of answering never taken");
+    end
     // Status registers: HEAD and BUS_ERR of each channel.
     for (int c = 0; c < NCh; c++) begin
       reg_access(0, cfg_addr(1, c, 0), 0, q);

@@ -289,10 +289,13 @@ module tb_mdh_regs;
   // that order: a completion picked before a command counts for it, though it is applied
   // a few cycles after the command was taken.
   // Steps: a launch (the channel's turn in its direction's launch FIFO, observed at the
-  // FIFO's pop) sends the running command's next step, which needs the previous one
-  // completed; the step reaches its units in launch order, with the command's tag, even
-  // if a reset or abort ends the command meanwhile. An ended command launches nothing
-  // more and its completions are dropped, so it never advances.
+  // FIFO's pop) sends what the running command's current step has not sent yet, which
+  // needs the previous step completed, and only to a unit that is not full: a token
+  // while none of the channel's tokens is out, a DMA step while fewer than three of its
+  // DMA steps are out (kicks aside); the rest waits for a later pop. Steps reach their
+  // units in launch order, even if a reset or abort ends the command meanwhile. Every
+  // step is answered once, in launch order per unit (a kick's answer aside); an answer
+  // completes the step it answers, so one of an ended command never advances anything.
   localparam int MaxCmd = 4096;
   localparam int ResDone = 0;
   localparam int ResEnded = 1;
@@ -301,10 +304,9 @@ module tb_mdh_regs;
   bit c_dir[MaxCmd];
   int c_chan[MaxCmd];
   plan_t c_plan[MaxCmd];
-  bit [2:0] c_launched[MaxCmd];
+  bit [2:0] c_tok_lau[MaxCmd], c_dma_lau[MaxCmd];  // parts of each step launched
   bit [2:0] c_tok_iss[MaxCmd], c_dma_iss[MaxCmd], c_tok_cpl[MaxCmd], c_dma_cpl[MaxCmd];
   bit c_posted[MaxCmd], c_ended[MaxCmd], c_refused[MaxCmd];
-  int c_tag[MaxCmd];  // the tag its steps carry, -1 until its first step is seen
   int c_res[MaxCmd];
   longint c_take_t[MaxCmd], c_post_t[MaxCmd];
   int n_cmd = 0;
@@ -314,6 +316,7 @@ module tb_mdh_regs;
   int run_id[2048];  // the executor's running command, -1 none
   int held_id[2048];  // its held command, -1 none
   int kq[2048][$];  // open kicks
+  int kick_out[2048];  // kicks at the DMA, not answered
   int exp_tok[2048][$];  // steps launched, not yet at their unit (id*4 + step), in order
   int exp_dma[2048][$];
   int tokf[2048][$];  // steps at their unit, not yet completed
@@ -321,8 +324,9 @@ module tb_mdh_regs;
 
   initial begin
     foreach (run_id[k]) begin
-      run_id[k]  = -1;
-      held_id[k] = -1;
+      run_id[k]   = -1;
+      held_id[k]  = -1;
+      kick_out[k] = 0;
     end
   end
 
@@ -344,16 +348,73 @@ module tb_mdh_regs;
       int id;
       id = chq[key][k];
       $display(
-          "  id %0d op %0d take %0d tag %0d ended %0d refused %0d launched %b tok_iss %b tok_cpl %b dma_iss %b dma_cpl %b",
-          id, c_op[id], c_take_t[id], c_tag[id], c_ended[id], c_refused[id], c_launched[id],
+          "  id %0d op %0d take %0d ended %0d refused %0d launched tok %b dma %b tok_iss %b tok_cpl %b dma_iss %b dma_cpl %b",
+          id, c_op[id], c_take_t[id], c_ended[id], c_refused[id], c_tok_lau[id], c_dma_lau[id],
           c_tok_iss[id], c_tok_cpl[id], c_dma_iss[id], c_dma_cpl[id]);
     end
     foreach (kq[key][k]) $display("  kick id %0d take %0d", kq[key][k], c_take_t[kq[key][k]]);
-    $display("  running id %0d, held id %0d, %0d token and %0d DMA steps launched not yet issued",
-             run_id[key], held_id[key], exp_tok[key].size(), exp_dma[key].size());
+    $display(
+        "  running id %0d, held id %0d, %0d token and %0d DMA steps launched not yet issued, %0d and %0d at their units",
+        run_id[key], held_id[key], exp_tok[key].size(), exp_dma[key].size(), tokf[key].size(),
+        dmaf[key].size());
   endfunction
 
-  // The launch of the running command's next step.
+  // What the random test reaches: steps that wait for a full unit, answers of ended
+  // commands, the most DMA steps out, and events of one channel picked back to back or
+  // two and three apart (the update stage forwards from the three writes in flight):
+  // launch then answer, answer then launch, two answers, a reset and an ended command's
+  // answer in either order.
+  localparam int PairLa = 0, PairAl = 1, PairAa = 2, PairRs = 3, PairSr = 4;
+  int n_held = 0, n_stale = 0, max_dma_out = 0;
+  int pair_cnt[5][3];
+  int ev_kind_h[3] = '{0, 0, 0};  // 0 none, 1 launch, 2 answer, 3 ended command's answer,
+  int ev_key_h[3] = '{-1, -1, -1};  // 4 reset, 5 other command
+  int ev_kind, ev_key;
+  initial foreach (pair_cnt[i, j]) pair_cnt[i][j] = 0;
+
+  function automatic void count_pairs();
+    for (int d = 0; d < 3; d++) begin
+      int k;
+      k = ev_kind_h[d];
+      if (ev_kind == 0 || ev_key_h[d] != ev_key) continue;
+      if (k == 1 && ev_kind >= 2 && ev_kind <= 3) pair_cnt[PairLa][d]++;
+      if (k >= 2 && k <= 3 && ev_kind == 1) pair_cnt[PairAl][d]++;
+      if (k >= 2 && k <= 3 && ev_kind >= 2 && ev_kind <= 3) pair_cnt[PairAa][d]++;
+      if (k == 4 && ev_kind == 3) pair_cnt[PairRs][d]++;
+      if (k == 3 && ev_kind == 4) pair_cnt[PairSr][d]++;
+    end
+    for (int d = 2; d > 0; d--) begin
+      ev_kind_h[d] = ev_kind_h[d-1];
+      ev_key_h[d]  = ev_key_h[d-1];
+    end
+    ev_kind_h[0] = ev_kind;
+    ev_key_h[0]  = ev_key;
+  endfunction
+
+  // Steps launched and not yet answered, per unit (kicks aside).
+  function automatic int tok_out(int key);
+    return exp_tok[key].size() + tokf[key].size();
+  endfunction
+
+  function automatic int dma_out(int key);
+    return exp_dma[key].size() + dmaf[key].size();
+  endfunction
+
+  function automatic bit step_launched(int id, int s);
+    return (!c_plan[id].tok[s] || c_tok_lau[id][s]) && (c_plan[id].dma[s] == 0 || c_dma_lau[id][s]);
+  endfunction
+
+  // Step s of command id becomes the running step: count it if a unit it needs is full.
+  function automatic void note_step(int key, int id, int s);
+    bit tok_full, dma_full;
+    if (s >= c_plan[id].n) return;
+    tok_full = c_plan[id].tok[s] && tok_out(key) != 0;
+    dma_full = c_plan[id].dma[s] != 0 && dma_out(key) >= 3;
+    if (tok_full || dma_full) n_held++;
+  endfunction
+
+  // A pop of the channel's launch FIFO: what the running command's current step still
+  // has to send, to each unit that has room.
   function automatic void launch(int key);
     int id, s;
     id = run_id[key];
@@ -362,7 +423,7 @@ module tb_mdh_regs;
       return;
     end
     s = 0;
-    while (s < c_plan[id].n && c_launched[id][s]) s++;
+    while (s < c_plan[id].n && step_launched(id, s)) s++;
     if (s >= c_plan[id].n) begin
       fail($sformatf(
            "launch on dir %0d chan %0d: command %0d has no step left", key >> 10, key & 1023, id));
@@ -382,13 +443,19 @@ module tb_mdh_regs;
         return;
       end
     end
-    c_launched[id][s] = 1;
-    if (c_plan[id].tok[s]) exp_tok[key].push_back(id * 4 + s);
-    if (c_plan[id].dma[s] != 0) exp_dma[key].push_back(id * 4 + s);
+    if (c_plan[id].tok[s] && !c_tok_lau[id][s] && tok_out(key) == 0) begin
+      c_tok_lau[id][s] = 1;
+      exp_tok[key].push_back(id * 4 + s);
+    end
+    if (c_plan[id].dma[s] != 0 && !c_dma_lau[id][s] && dma_out(key) < 3) begin
+      c_dma_lau[id][s] = 1;
+      exp_dma[key].push_back(id * 4 + s);
+      if (dma_out(key) > max_dma_out) max_dma_out = dma_out(key);
+    end
   endfunction
 
-  // A step's token or DMA command at its unit: the next launched one, with its op and tag.
-  function automatic int issued(bit is_dma, int key, int op, int tag);
+  // A step's token or DMA command at its unit: the next launched one, with its op.
+  function automatic int issued(bit is_dma, int key, int op);
     int it, id, exp_op;
     string what;
     what = "token";
@@ -410,17 +477,6 @@ module tb_mdh_regs;
            key & 1023,
            exp_op
            ));
-    if (c_tag[id] < 0) c_tag[id] = tag;
-    else if (c_tag[id] != tag)
-      fail($sformatf(
-           "%s op %0d dir %0d chan %0d tag %0d, its command's steps carry tag %0d",
-           what,
-           op,
-           key >> 10,
-           key & 1023,
-           tag,
-           c_tag[id]
-           ));
     return it;
   endfunction
 
@@ -435,21 +491,21 @@ module tb_mdh_regs;
       if (rx_tok.valid && rx_tok.ready && ckey(
               rx_tok.data.dir, int'(rx_tok.data.chan)
           ) == trace_key)
-        $display("T@%0d rx_tok op %0d tag %0d", cycle, rx_tok.data.op, rx_tok.data.tag);
+        $display("T@%0d rx_tok op %0d", cycle, rx_tok.data.op);
       if (tx_tok.valid && tx_tok.ready && ckey(
               tx_tok.data.dir, int'(tx_tok.data.chan)
           ) == trace_key)
-        $display("T@%0d tx_tok op %0d tag %0d", cycle, tx_tok.data.op, tx_tok.data.tag);
+        $display("T@%0d tx_tok op %0d", cycle, tx_tok.data.op);
       if (dma_cmd.valid && dma_cmd.ready && ckey(
               dma_cmd.data.dir, int'(dma_cmd.data.chan)
           ) == trace_key)
-        $display("T@%0d dma op %0d tag %0d", cycle, dma_cmd.data.op, dma_cmd.data.tag);
+        $display("T@%0d dma op %0d", cycle, dma_cmd.data.op);
       if (rx_tok_done.valid && ckey(rx_tok_done.data.dir, int'(rx_tok_done.data.chan)) == trace_key)
-        $display("T@%0d rx_done op %0d tag %0d", cycle, rx_tok_done.data.op, rx_tok_done.data.tag);
+        $display("T@%0d rx_done op %0d", cycle, rx_tok_done.data.op);
       if (tx_tok_done.valid && ckey(tx_tok_done.data.dir, int'(tx_tok_done.data.chan)) == trace_key)
-        $display("T@%0d tx_done op %0d tag %0d", cycle, tx_tok_done.data.op, tx_tok_done.data.tag);
+        $display("T@%0d tx_done op %0d", cycle, tx_tok_done.data.op);
       if (dma_done.valid && ckey(dma_done.data.dir, int'(dma_done.data.chan)) == trace_key)
-        $display("T@%0d dma_done op %0d tag %0d", cycle, dma_done.data.op, dma_done.data.tag);
+        $display("T@%0d dma_done op %0d", cycle, dma_done.data.op);
       if (ev_cmd.valid && ev_cmd.ready && ckey(
               ev_cmd.data.dir, int'(ev_cmd.data.chan)
           ) == trace_key)
@@ -463,24 +519,19 @@ module tb_mdh_regs;
 
   always @(posedge clk) begin
     if (rst_n) begin
-      // DMA steps the DMA model dropped because a newer step replaced them.
-      while (u_dma.replaced.size() != 0) begin
-        dma_cmd_t r;
-        int key, at;
-        r   = u_dma.replaced.pop_front();
-        key = ckey(r.dir, int'(r.chan));
-        at  = -1;
-        foreach (dmaf[key][k]) begin
-          int it;
-          it = dmaf[key][k];
-          if (at < 0 && c_plan[it/4].dma[it%4] == int'(r.op) && c_tag[it/4] == int'(r.tag)) at = k;
-        end
-        if (at < 0) fail($sformatf("replaced DMA op %0d tag %0d not outstanding", r.op, r.tag));
-        else dmaf[key].delete(at);
-      end
+      ev_kind = 0;
+      ev_key  = -1;
       // Launches (the executor's pops of its launch FIFOs, observed only).
-      if (u_cmd.take_lq_rx) launch(ckey(0, int'(u_cmd.lq_rx_chan)));
-      if (u_cmd.take_lq_tx) launch(ckey(1, int'(u_cmd.lq_tx_chan)));
+      if (u_cmd.take_lq_rx) begin
+        ev_kind = 1;
+        ev_key  = ckey(0, int'(u_cmd.lq_rx_chan));
+        launch(ev_key);
+      end
+      if (u_cmd.take_lq_tx) begin
+        ev_kind = 1;
+        ev_key  = ckey(1, int'(u_cmd.lq_tx_chan));
+        launch(ev_key);
+      end
       // Issued items.
       for (int d = 0; d < 2; d++) begin
         bit   v;
@@ -491,7 +542,7 @@ module tb_mdh_regs;
           int key, it;
           key = ckey(t.dir, int'(t.chan));
           if (t.dir != d[0]) fail("token on the wrong engine");
-          it = issued(0, key, int'(t.op), int'(t.tag));
+          it = issued(0, key, int'(t.op));
           if (it < 0) begin
             fail($sformatf("unexpected token op %0d dir %0d chan %0d", t.op, t.dir, t.chan));
             dump_key(key);
@@ -504,7 +555,7 @@ module tb_mdh_regs;
       if (dma_cmd.valid && dma_cmd.ready) begin
         int key, it;
         key = ckey(dma_cmd.data.dir, int'(dma_cmd.data.chan));
-        it  = issued(1, key, int'(dma_cmd.data.op), int'(dma_cmd.data.tag));
+        it  = issued(1, key, int'(dma_cmd.data.op));
         if (it < 0) begin
           fail($sformatf(
                "unexpected DMA op %0d dir %0d chan %0d",
@@ -515,7 +566,9 @@ module tb_mdh_regs;
           dump_key(key);
         end else begin
           c_dma_iss[it/4][it%4] = 1;
-          dmaf[key].push_back(it);
+          // A kick's answer comes outside the channel's order and is not counted.
+          if (dma_cmd.data.op == DmaKick) kick_out[key]++;
+          else dmaf[key].push_back(it);
           // A kick's CMD_DONE is posted at once: it may come before or after its DMA op.
           if (dma_cmd.data.op == DmaKick && c_posted[it/4]) begin
             int at;
@@ -628,7 +681,10 @@ module tb_mdh_regs;
             key = ckey(dma_done.data.dir, int'(dma_done.data.chan));
             op  = int'(dma_done.data.op);
           end
-          if ((u < 2 ? tokf[key].size() : dmaf[key].size()) == 0)
+          if (u == 2 && op == int'(DmaKick)) begin
+            if (kick_out[key] == 0) fail("kick answered that was not given");
+            else kick_out[key]--;
+          end else if ((u < 2 ? tokf[key].size() : dmaf[key].size()) == 0)
             fail("completion without an item");
           else begin
             it = (u < 2) ? tokf[key].pop_front() : dmaf[key].pop_front();
@@ -638,11 +694,17 @@ module tb_mdh_regs;
                    ));
             if (u < 2) c_tok_cpl[it/4][it%4] = 1;
             else c_dma_cpl[it/4][it%4] = 1;
+            ev_kind = (it / 4 == run_id[key]) ? 2 : 3;
+            ev_key  = key;
+            if (ev_kind == 3) n_stale++;
             // The running command's last completion: it posts, and the held one starts.
             // One of an ended command is dropped.
             if (it / 4 == run_id[key] && all_done(it / 4)) begin
               run_id[key]  = held_id[key];
               held_id[key] = -1;
+              if (run_id[key] >= 0) note_step(key, run_id[key], 0);
+            end else if (it / 4 == run_id[key] && step_done(it / 4, it % 4)) begin
+              note_step(key, it / 4, it % 4 + 1);
             end
           end
         end
@@ -652,19 +714,21 @@ module tb_mdh_regs;
         int id, key;
         id = n_cmd++;
         key = ckey(cmd_in.data.dir, int'(cmd_in.data.chan));
+        ev_kind = (cmd_in.data.op == CmdReset) ? 4 : 5;
+        ev_key = key;
         c_op[id] = cmd_in.data.op;
         c_dir[id] = cmd_in.data.dir;
         c_chan[id] = int'(cmd_in.data.chan);
         c_plan[id] = cmd_plan(cmd_in.data.op, cmd_in.data.dir);
         c_take_t[id] = cycle;
         c_res[id] = -1;
-        c_tag[id] = -1;
         if (cmd_in.data.op == CmdKick) kq[key].push_back(id);
         else begin
           int run;
           run = run_id[key];
           if (run < 0) begin
             run_id[key] = id;
+            note_step(key, id, 0);
           end else if (cmd_in.data.op == CmdReset || (cmd_in.data.op == CmdAbort
                                                        && c_op[run] == CmdStop)) begin
             // Ends the running and the held command, then starts.
@@ -672,6 +736,7 @@ module tb_mdh_regs;
             if (held_id[key] >= 0) c_ended[held_id[key]] = 1;
             run_id[key]  = id;
             held_id[key] = -1;
+            note_step(key, id, 0);
           end else if (held_id[key] < 0) begin
             held_id[key] = id;
           end else begin
@@ -680,6 +745,7 @@ module tb_mdh_regs;
           chq[key].push_back(id);
         end
       end
+      count_pairs();
     end
   end
 
@@ -1305,11 +1371,21 @@ module tb_mdh_regs;
     check_cmd_rsp(base, exp_err);
     wait_cmds_done(200000);
     $display(
-        "cmd_random: %0d commands, %0d CMD_DONE: %0d done, %0d ended, %0d refused; %0d DMA steps replaced",
+        "cmd_random: %0d commands, %0d CMD_DONE: %0d done, %0d ended, %0d refused; %0d DMA steps answered at their replacement",
         n_cmd - first, n_cmd_done, n_res[0] - res0[0], n_res[1] - res0[1], n_res[2] - res0[2],
         u_dma.n_replaced);
+    $display(
+        "cmd_random: %0d steps waited for a full unit, %0d answers of ended commands, up to %0d DMA steps out",
+        n_held, n_stale, max_dma_out);
+    $display(
+        "cmd_random: back to back, 1/2/3 apart: launch-answer %0d/%0d/%0d, answer-launch %0d/%0d/%0d, answer-answer %0d/%0d/%0d, reset-ended answer %0d/%0d/%0d, ended answer-reset %0d/%0d/%0d",
+        pair_cnt[PairLa][0], pair_cnt[PairLa][1], pair_cnt[PairLa][2], pair_cnt[PairAl][0],
+        pair_cnt[PairAl][1], pair_cnt[PairAl][2], pair_cnt[PairAa][0], pair_cnt[PairAa][1],
+        pair_cnt[PairAa][2], pair_cnt[PairRs][0], pair_cnt[PairRs][1], pair_cnt[PairRs][2],
+        pair_cnt[PairSr][0], pair_cnt[PairSr][1], pair_cnt[PairSr][2]);
     for (int k = 0; k < 2048; k++) begin
-      if (tokf[k].size() != 0 || dmaf[k].size() != 0) fail("items without completion");
+      if (tokf[k].size() != 0 || dmaf[k].size() != 0 || kick_out[k] != 0)
+        fail("items without completion");
       if (exp_tok[k].size() != 0 || exp_dma[k].size() != 0) fail("steps launched, never issued");
     end
   endtask
@@ -1390,6 +1466,82 @@ module tb_mdh_regs;
     wait_cmds_done(10000);
     expect_res(id_abort, ResDone, "abort");
     u_dma.hold_key = -1;
+  endtask
+
+  // architecture.rst, Commands, answers counted: a channel whose DMA answers late while
+  // resets supersede each other, so three DMA steps are out, a launch waits for the
+  // full unit and the ended commands' answers come after newer commands started; kicks
+  // and starts of another channel go on meanwhile. Then random bursts on channels whose
+  // DMA answers late.
+  task automatic test_cmd_counts(int rounds);
+    int first, held0, stale0, id;
+    cmd_req_t burst[$];
+    wait_cmds_done(10000);
+    held0 = n_held;
+    stale0 = n_stale;
+    u_dma.hold_key = ckey(0, 1);
+    u_dma.hold_until = u_dma.now + 2000;
+    // Each reset's quiesce reaches the DMA before the next reset comes.
+    for (int i = 0; i < 5; i++) begin
+      int one;
+      post_cmds('{'{CmdReset, 0, 1}}, one);
+      if (i == 0) first = one;
+      repeat (40) @(posedge clk);
+    end
+    wait_cmds_done(20000);
+    for (int i = 0; i < 4; i++) expect_res(first + i, ResEnded, "reset superseded by a reset");
+    expect_res(first + 4, ResDone, "last of five resets");
+    if (n_held == held0) fail("five resets on a late DMA: no step waited for the full count");
+    if (max_dma_out < 3) fail("five resets on a late DMA: fewer than three DMA steps out");
+    // Another channel's quiesce is slow: start, kick, reset, start, kick of this one
+    // finish meanwhile.
+    u_dma.hold_key   = ckey(1, C - 1);
+    u_dma.hold_until = u_dma.now + 3000;
+    post_cmds('{'{CmdReset, 1, C - 1}}, first);
+    post_cmds(
+        '{
+            '{CmdStart, 1, 0},
+            '{CmdKick, 1, 0},
+            '{CmdReset, 1, 0},
+            '{CmdStart, 1, 0},
+            '{CmdKick, 1, 0}
+        },
+        id);
+    for (int i = 0; i < 5; i++)
+      wait_posted(id + i, 1500, "command behind another channel's slow quiesce");
+    if (c_posted[first]) fail("reset done while its DMA is held");
+    wait_cmds_done(20000);
+    u_dma.hold_key = -1;
+    $display(
+        "cmd_counts: %0d steps waited for a full unit, %0d answers of ended commands, up to %0d DMA steps out",
+        n_held - held0, n_stale - stale0, max_dma_out);
+    for (int r = 0; r < rounds; r++) begin
+      int chan, dir;
+      dir = $urandom_range(1);
+      chan = (r % 3 == 0) ? 0 : (r % 3 == 1) ? 1 : C - 1;
+      u_dma.hold_key = ckey(1'(dir), chan);
+      u_dma.hold_until = u_dma.now + 100 + $urandom_range(1500);
+      // Some back to back, some after their predecessor's steps reached the units.
+      repeat (2 + $urandom_range(
+          5
+      )) begin
+        int x;
+        cmd_op_e op;
+        x = $urandom_range(99);
+        op = (x < 45) ? CmdReset : (x < 60) ? CmdAbort : (x < 75) ? CmdStop : (x < 90) ? CmdStart
+            : CmdKick;
+        burst.delete();
+        burst.push_back('{op, 1'(dir), chan});
+        post_cmds(burst, first);
+        repeat ($urandom_range(1) * $urandom_range(60)) @(posedge clk);
+      end
+      repeat ($urandom_range(400)) @(posedge clk);
+    end
+    wait_cmds_done(50000);
+    u_dma.hold_key = -1;
+    $display(
+        "cmd_counts: %0d rounds; in all %0d steps waited for a full unit, %0d answers of ended commands",
+        rounds, n_held - held0, n_stale - stale0);
   endtask
 
   ////// Tests: event queue //////
@@ -1793,6 +1945,7 @@ module tb_mdh_regs;
     eq_config(32'h0010_0000, 12);  // room for every CMD_DONE of the command tests
     test_cmd_random(500);
     test_cmd_nonblocking();
+    test_cmd_counts(60);
     wait_evq_quiet();
     wr(20'h0003C, {16'b0, evq_regs.eq_prod});
     test_evq_full();
@@ -1809,11 +1962,11 @@ module tb_mdh_regs;
         || u_wb.n_stray != 0)
       fail("Wishbone requests lost or answered twice");
     if (u_rx_eng.n_in != u_rx_eng.n_out || u_tx_eng.n_in != u_tx_eng.n_out
-        || u_dma.n_in != u_dma.n_out + u_dma.n_replaced)
+        || u_dma.n_in != u_dma.n_out)
       fail("model items not completed");
     for (int k = 0; k < 2048; k++) begin
       if (exp_tok[k].size() != 0 || exp_dma[k].size() != 0 || tokf[k].size() != 0
-          || dmaf[k].size() != 0)
+          || dmaf[k].size() != 0 || kick_out[k] != 0)
         fail($sformatf("command steps outstanding at the end on dir %0d chan %0d", k >> 10, k & 1023
              ));
     end

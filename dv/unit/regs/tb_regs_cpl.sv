@@ -1,7 +1,8 @@
 // Model of an engine's token port or the DMA's command port: random ready, each
-// item completed after a random delay, in order per {dir, chan}; a channel can be held.
-// The DMA (Replace) keeps one pending stop, drain or abort per {dir, chan}: a newer step,
-// any but a kick, replaces it unanswered (architecture.rst, Commands).
+// item answered once after a random delay, in order per {dir, chan}; a channel can be
+// held. The DMA (Replace) answers a kick at once, outside that order, and keeps one
+// pending stop, drain or abort per {dir, chan}: a newer step, any but a kick, makes it
+// answered before its own answer (architecture.rst, DMA engine, Commands).
 module tb_regs_cpl #(
   parameter type data_t  = logic,
   parameter bit  Replace = 1'b0
@@ -14,6 +15,7 @@ module tb_regs_cpl #(
   typedef struct packed {
     data_t  d;
     longint due;
+    logic   ended;  // a pending step replaced or ended: answered as soon as order allows
   } item_t;
 
   item_t pend[$];
@@ -26,7 +28,6 @@ module tb_regs_cpl #(
   int n_in = 0;
   int n_out = 0;
   int n_replaced = 0;
-  data_t replaced[$];  // dropped steps, for the checker
 
   function automatic bit pending_op(int op);
     return op == int'(mdh_pkg::DmaStop) || op == int'(mdh_pkg::DmaDrain)
@@ -43,23 +44,32 @@ module tb_regs_cpl #(
       if (in.valid && in.ready) begin
         item_t it;
         int key;
-        key = int'({in.data.dir, 10'(in.data.chan)});
-        if (Replace && int'(in.data.op) != int'(mdh_pkg::DmaKick)) begin
-          for (int i = pend.size() - 1; i >= 0; i--) begin
-            if (int'({pend[i].d.dir, 10'(pend[i].d.chan)}) == key && pending_op(
-                    int'(pend[i].d.op)
-                )) begin
-              replaced.push_back(pend[i].d);
-              pend.delete(i);
-              n_replaced++;
+        bit kick;
+        key  = int'({in.data.dir, 10'(in.data.chan)});
+        kick = Replace && int'(in.data.op) == int'(mdh_pkg::DmaKick);
+        if (Replace && !kick) begin
+          // The pending step is answered now, still after every older step of its key.
+          longint after;
+          after = now;
+          for (int i = 0; i < pend.size(); i++) begin
+            if (int'({pend[i].d.dir, 10'(pend[i].d.chan)}) == key) begin
+              if (pending_op(int'(pend[i].d.op)) && !pend[i].ended) begin
+                pend[i].ended = 1'b1;
+                if (pend[i].due > after + 1) pend[i].due = after + 1;
+                n_replaced++;
+              end
+              after = pend[i].due;
             end
           end
         end
-        it.d   = in.data;
-        it.due = now + 1 + longint'($urandom_range(lat_max));
-        if (key == hold_key && it.due < hold_until) it.due = hold_until;
-        if (last_due.exists(key) && it.due <= last_due[key]) it.due = last_due[key] + 1;
-        last_due[key] = it.due;
+        it.d     = in.data;
+        it.ended = 1'b0;
+        it.due   = now + 1 + longint'($urandom_range(lat_max));
+        if (!kick) begin
+          if (key == hold_key && it.due < hold_until) it.due = hold_until;
+          if (last_due.exists(key) && it.due <= last_due[key]) it.due = last_due[key] + 1;
+          last_due[key] = it.due;
+        end
         pend.push_back(it);
         n_in++;
       end

@@ -318,7 +318,7 @@ module tb_mdh_rx_engine;
     @(posedge clk);
     #1;
     tok.valid = 1'b1;
-    tok.data  = '{op: op, dir: 1'b0, chan: ChanW'(chan), tag: '0};
+    tok.data  = '{op: op, dir: 1'b0, chan: ChanW'(chan)};
     do @(posedge clk); while (!tok.ready);
     #1;
     tok.valid = 1'b0;

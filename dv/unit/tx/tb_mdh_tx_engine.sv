@@ -323,7 +323,7 @@ module tb_mdh_tx_engine;
     @(posedge clk);
     #1;
     tok.valid = 1'b1;
-    tok.data  = '{op: op, dir: 1'b1, chan: ChanW'(chan), tag: '0};
+    tok.data  = '{op: op, dir: 1'b1, chan: ChanW'(chan)};
     do @(posedge clk); while (!tok.ready);
     #1;
     tok.valid = 1'b0;
