@@ -27,9 +27,9 @@ Transmit commit at retire              an older transmit read's commit at retire
                                        that younger burst then fails, its first word reaches the
                                        pool. Only the failing channel is affected, and it needs
                                        a reset anyway. Found by reading; no test
-Per-channel DMA command state          the DMA keeps each channel's pending command step and
-                                       tag, and its bus-error flag, in flops (about 7 k more in
-                                       line-card), where a RAM would serve
+Per-channel DMA command state          the DMA keeps each channel's pending command step (2
+                                       bits) and its bus-error flag in flops (6 k in line-card),
+                                       where a RAM would serve
 Receive reset, queued status write     a status write queued behind a drain when its channel's
                                        receive reset arrives is written after the reset or
                                        cancelled into an event hole (counted in ``EQ_LOST``),
@@ -50,13 +50,6 @@ Shared flop FIFO drop                  ``mdh_fifo`` refuses a push when full eve
 Transmit prefetch, three waits         the worst chain (three channels' tokens between their own
                                        requests in the hold buffer) leaves 23 ns of the prefetch
                                        budget (design review U2); no test makes it
-Command tag wrap                       the executor's 2-bit tag returns to an ended command's
-                                       tag after four starts on one channel and direction; that
-                                       command's DMA quiesce, answered then, is taken as the
-                                       running reset's, which skips its own quiesce and posts
-                                       RESULT 0, or the two answers fire ``a_dma_echo``. The
-                                       register bench shows it on seeds outside the regression's
-                                       (minimal 4, 45; line-card 5, 14, 97, 104); not fixed
 =====================================  ==========================================================
 
 Not built or not run yet
