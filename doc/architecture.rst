@@ -1177,8 +1177,8 @@ answer, and only a reset supersedes a reset or a transmit abort), and those
 wait at the DMA queue's head until the active quiesce is answered (D0 takes
 the finished quiesce before any command). A held launch always frees:
 a token passes the engine in bounded time (one token in flight per engine; it
-enters R0 or T0 in a cycle with no byte or request to issue and waits for no
-bit clock or map entry), and of three DMA steps out only the newest can wait
+enters R0 or T0 in a cycle with no byte or request to issue, Receive engine,
+Input, and Transmit engine, and waits for no bit clock or map entry), and of three DMA steps out only the newest can wait
 without bound (a stop on an empty ring); each older one is answered at once
 (start, clear), once its channel's service in flight has completed (quiesce)
 or when the newer step reaches the DMA (stop, drain, abort). A reset that
