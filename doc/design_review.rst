@@ -308,3 +308,44 @@ V10    Only minimal was timed; line-card adds 1,024:1     L    line-card synthes
 V11    A channel reset does not wait for its queued       M    not part of this change; listed (U3)               none
        fenced writes
 =====  =================================================  ===  =================================================  ======================
+
+Sixth review: command step answers counted
+------------------------------------------
+
+The register unit bench found that the command executor's 2-bit tag repeats
+after four starts on one channel and direction, so a late answer of an ended
+reset's quiesce could be taken as the running reset's. The plan to count each
+entry's unanswered steps per unit instead (Registers and events, Commands)
+went with the requirements and the command, DMA and budget sections to three
+reviewers who had no part in it. Their faults are merged below.
+
+=====  =================================================  ===  =================================================  ======================
+#      Failing case                                       Sev  Fix, or reason for none                            Covered by
+=====  =================================================  ===  =================================================  ======================
+W1     A kick launched while a stop, start or clear       H    kicks are never counted or held; their answers     register bench
+       waits takes the count-1 condition from it, or           are discarded before the counts                    (``cmd_counts``),
+       its answer drives the count below zero: the                                                                ``cmd_kick_stop``
+       running command never posts CMD_DONE
+W2     A pending step answered twice, by the command      H    the single place that clears the pending flag      ``a_pend_answer``,
+       that replaces or ends it and by a completion            (DMA completion stage, D1) answers it; a           ``a_replaced_answered``
+       whose service read the flag earlier: the count          completion answers only if the flag read at its
+       wraps and the channel hangs                             own D1 still holds the step it finished
+W3     The tag decides nothing once answers are           M    tag removed from the entry, tokens, answers and    lint, elab
+       counted; 18 bits no longer fit the 2P_1024x16           the DMA's pending flags: entry 16 bits, 4 k
+       RAM                                                     flops fewer in line-card
+W4     A command item may owe two answers (the            L    every DMA command item keeps two completion        ``a_cd_room``
+       replaced step and its own at once); "leave the          places
+       new one for the next poke" hangs an idle channel
+W5     A start that rewrites the counts, or a count       L    counts change only by launches and answers         ``a_counts``
+       past either end, hangs the entry for good               (reset sweep aside); saturation asserted
+W6     Launch FIFO: an entry pushed twice when a held     L    ``queued`` set at push, cleared by the pop's       ``a_lq_once``
+       launch's answer and a start race, or never              update; push whenever out of the FIFO with a
+       pushed again                                            launch its counts allow
+W7     Counts stale by the writes in flight               L    counts are entry fields on the same forward path   register bench
+W8     Per-channel answer order rests on the              L    stated: while a quiesce is unanswered the          ``a_quiesce_only``
+       executor's launch pattern and D0 taking the             executor launches only further quiesces of the
+       finished quiesce first, not on the FIFO alone           entry (kicks aside); asserted
+W9     A reset's token may now wait for an ended          L    a token passes in bounded time on a dead or        ``tx_down_clk_stop``,
+       command's token: the engines' bound is not              unmapped highway too (down-lane stream)            ``clk_stop_first_word``
+       stated
+=====  =================================================  ===  =================================================  ======================
