@@ -47,6 +47,13 @@ Dropped LOST or UNDERRUN               an event its source cannot keep is counte
 Shared flop FIFO drop                  ``mdh_fifo`` refuses a push when full even if it pops in
                                        the same cycle; for the LOST and UNDERRUN FIFOs such a
                                        push is counted lost where it could have been kept
+Closing flag, port bound              if none of the hand-back and event waits overlapped other
+                                       channels' beats, 1,024 closes bunched with 1,024 frame
+                                       ends would take the port near 260 us, past the 250 us
+                                       limit (Budgets, Closing flag to status write); measured
+                                       148.1 us (``fullload_bunch32``, ``make fullload``), up to
+                                       213 us reported for other starts; no bound shown below
+                                       250 us
 Transmit prefetch, three waits         the worst chain (three channels' tokens between their own
                                        requests in the hold buffer) leaves 23 ns of the prefetch
                                        budget (design review U2); no test makes it
