@@ -47,7 +47,7 @@ Dropped LOST or UNDERRUN               an event its source cannot keep is counte
 Shared flop FIFO drop                  ``mdh_fifo`` refuses a push when full even if it pops in
                                        the same cycle; for the LOST and UNDERRUN FIFOs such a
                                        push is counted lost where it could have been kept
-Closing flag, port bound              if none of the hand-back and event waits overlapped other
+Closing flag, port bound               if none of the hand-back and event waits overlapped other
                                        channels' beats, 1,024 closes bunched with 1,024 frame
                                        ends would take the port near 260 us, past the 250 us
                                        limit (Budgets, Closing flag to status write); measured
