@@ -91,6 +91,6 @@ Full-load window                       ``fullload`` and ``fullload_1024`` start 
 32-octet-only load                     master busy 51.6 % over the loaded window
                                        (``fullload_bunch32``, ``make fullload``: channels
                                        starting in frame 40 of highways at random phases) and
-                                       52.2 % (``fullload_bunch``): over 40 %, as the budget
+                                       52.1 % (``fullload_bunch``): over 40 %, as the budget
                                        predicts; not one of the requirement's targets
 =====================================  ==========================================================

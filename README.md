@@ -60,7 +60,7 @@ Configurations are chosen by file list: `rtl/mdh_linecard.f`, `rtl/mdh_minimal.f
 Full load, line-card, 16 highways x 128 timeslots all carrying back-to-back frames,
 host memory stalling each offered beat with probability 0.5 and acknowledging
 1 to 3 cycles later, 100 map changes during the `fullload` runs (`make
-fullload`, 97 s on this machine; figures from `build/linecard/<case>/out/figures.txt`
+fullload`, 317 s on this machine at `JOBS=4`; figures from `build/linecard/<case>/out/figures.txt`
 and the checker's `out/latency.txt`). Master busy is given over the whole run
 and over the loaded window, from the latest first frame to the earliest last
 frame of any channel in either direction (`busy_pct_window`); latency is the
@@ -71,7 +71,7 @@ acknowledge.
 |---|---|---|---|---|---|
 | `fullload`: 464 channels (2 to 32 slots), 32..1,500 octets, window 5.1..17.5 ms | 729 (157) | 0 / 0 / 0 | 24.7 % / 31.1 % | 6.0 us | < 40 %, <= 250 us |
 | `fullload_1024`: 1,024 channels of 2 slots, window 5.2..17.5 ms | 1,185 (102) | 0 / 0 / 0 | 31.9 % / 38.9 % | 37.6 us | < 40 %, <= 250 us |
-| `fullload_bunch`: 1,024 channels, 32-octet frames, closes bunched in one 125 us | 9,216 (6,144) | 0 / 0 / 0 | 41.2 % / 52.2 % (not a target) | 167.9 us | <= 250 us |
+| `fullload_bunch`: 1,024 channels, 32-octet frames, closes bunched in one 125 us | 9,216 (6,144) | 0 / 0 / 0 | 41.2 % / 52.1 % (not a target) | 165.6 us | <= 250 us |
 | `fullload_bunch32`: 1,024 channels, 30 + 2 octets both ways at full line rate, each channel from frame 40 of its highway (highways at random phases), closes bunched, 20 ms | 9,216 (8,193) | 0 / 0 / 0 | 40.2 % / 51.6 % (not a target) | 148.1 us | <= 250 us |
 | `ref30`: the 30-channel reference case, both directions (`make sim`), one output file per channel and direction | 120 | 0 / 0 / 0 | 1.1 % (stall ratio 0.50) | 4.6 us | - |
 
@@ -83,13 +83,14 @@ receive status write that all data words of its frame were acknowledged first.
 Unchanged channels lose no frame across the map changes. The loaded window of
 `fullload` and `fullload_1024` is about 12 of their 20 ms (`doc/known_issues.rst`).
 
-`make lint test elab` on a clean clone (`.ci/run`): 12.0 minutes on this
-8-core machine; 147 tests pass, no known failures
+`make lint test elab` on a clean clone (`.ci/run`): 20.2 minutes on this
+8-core machine while a synthesis ran beside it; 174 tests pass, no known failures
 (`dv/tests/known_failures.txt`). `make test` runs every test from random
 initial state (Verilator `+verilator+rand+reset+2`, a fixed seed per case and
 configuration): model and BFM self-tests; unit tests of the receive and
-transmit engines, highway bank, maps, DMA and master (answers from latency 0,
-ERR in both bus modes) and registers (ordered commands, `EQ_EN`); and every
+transmit engines, highway bank (also with TxEnable = 0), maps, DMA and master (answers from
+latency 0, ERR in both bus modes) and registers (ordered commands, late DMA
+answers, `EQ_EN`); and every
 top-level case of `doc/verification.rst` except the full-load runs, in both
 configurations, among them power-up with highway clocks starting before, at
 and after reset, a clock stopped under traffic, `rst_ni` pulsed in mid-traffic
@@ -99,8 +100,10 @@ bus errors on data, descriptor, status and event writes (1,426 ERRs in
 each request near a frame's end, starts on running channels, descriptors
 re-armed at once behind a bus abort, a host memory that fails any access to
 what software has taken back, DMA-status reads during long master stalls
-(bounded at 80 clocks), every `THRESH` against small regions, a 3 ms stall
-with every lost event accounted for, and a transmit channel mapped on every
+(bounded at 80 clocks), every `THRESH` against small regions and one-unit
+regions, a 3 ms stall with every lost event accounted for, a loss of alignment
+whose event is dropped, `CTRL.ENABLE` cleared and set under traffic, a highway
+clock that stops before its first word, and a transmit channel mapped on every
 highway.
 
 Synthesis (`make synth`, minimal; `make synth SYN_CFGS=linecard`: Yosys onto
