@@ -1445,6 +1445,6 @@ arbiters over 16 FIFOs                 round robin with a registered grant
 =====================================  ==========================================================
 
 Slack figures are from the minimal ``make synth`` netlist at the slow corner,
-after buffering and before wires (WNS +2.16 ns). In line-card (``make synth
+after buffering and before wires (WNS +2.27 ns). In line-card (``make synth
 SYN_CFGS=linecard``) the worst path is the receive map macro's read data into
-R3, +0.84 ns (``doc/known_issues.rst``, 80 MHz at the slow corner).
+R3, +0.43 ns (``doc/known_issues.rst``, 80 MHz at the slow corner).

@@ -65,21 +65,24 @@ Not built or not run yet
 =====================================  ==========================================================
 Item                                   State
 =====================================  ==========================================================
-80 MHz at the slow corner              met before layout in both configurations; margin with
-                                       wires not yet known. ``make synth`` after
-                                       ``repair_design`` buffering, no wires: minimal 90.5 k
-                                       cells, 1.87 mm2 of cells, WNS +2.16 ns, TNS 0; the
+80 MHz at the slow corner              met before layout in both configurations; with wires
+                                       line-card will likely miss. ``make synth`` after
+                                       ``repair_design`` buffering, no wires: minimal 90.1 k
+                                       cells, 1.86 mm2 of cells, WNS +2.27 ns, TNS 0; the
                                        transmit engine's T6 precompute varies between
                                        syntheses of the same RTL (+1.32 to +2.83 ns), so about
                                        +1.3 ns is the margin to count on; the DMA's plan has
                                        5 ns and more (D3, D4). Line-card (``make synth
-                                       SYN_CFGS=linecard``, 30 min): 257 k cells, 4.62 mm2 of
-                                       standard cells besides the SRAM macros, WNS +0.84 ns,
-                                       TNS 0, worst the receive map macro's read data into R3
-                                       (``s3_bits``). Crossings constrained and met: minimal
-                                       34 paths core to highway at 11.50 ns slack and 91
-                                       highway to core at 9.42 ns; line-card 272 at 11.50 ns
-                                       and 380 at 7.44 ns
+                                       SYN_CFGS=linecard``, 38 min): 233 k cells, 4.27 mm2 of
+                                       standard cells besides the SRAM macros, WNS +0.43 ns
+                                       (+0.84 ns in the synthesis before the last command
+                                       change, same path), TNS 0: the receive map macro's read
+                                       data into R3 (``s3_bits``), thin for wires; the fix is a
+                                       register on the macro's output (one receive stage more),
+                                       not built. Crossings constrained and met: minimal 34
+                                       paths core to highway at 11.50 ns slack and 91 highway
+                                       to core at 9.33 ns; line-card 272 at 11.50 ns and 380
+                                       at 7.49 ns
 Coverage, formal, mutants              not started (the next milestone)
 Layout (``make pnr``)                  not started
 Full-load window                       ``fullload`` and ``fullload_1024`` start transmit at frame 4

@@ -114,10 +114,10 @@ every core-highway path bounded by `set_max_delay` of one core period), at
 
 | Configuration | Cells | Area of standard cells | WNS / TNS | Worst path |
 |---|---|---|---|---|
-| minimal | 90.5 k | 1.87 mm2 | +2.16 ns / 0 | about +1.3 ns to count on: the transmit engine's T6 varies between syntheses (`doc/known_issues.rst`) |
-| line-card | 257 k | 4.62 mm2 (SRAM macros besides) | +0.84 ns / 0 | receive map macro's read data into R3 |
+| minimal | 90.1 k | 1.86 mm2 | +2.27 ns / 0 | about +1.3 ns to count on: the transmit engine's T6 varies between syntheses (`doc/known_issues.rst`) |
+| line-card | 233 k | 4.27 mm2 (SRAM macros besides) | +0.43 ns / 0 | receive map macro's read data into R3: thin for wires (`doc/known_issues.rst`) |
 
 The core-highway crossings are constrained and met (minimal: 34 paths core to
-highway, worst slack 11.50 ns, 91 highway to core, 9.42 ns; line-card: 272 at
-11.50 ns, 380 at 7.44 ns). Line-card synthesis takes about 30 minutes here.
+highway, worst slack 11.50 ns, 91 highway to core, 9.33 ns; line-card: 272 at
+11.50 ns, 380 at 7.49 ns). Line-card synthesis takes about 38 minutes here.
 Not run yet: coverage, formal, mutants, layout.
