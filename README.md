@@ -83,8 +83,8 @@ receive status write that all data words of its frame were acknowledged first.
 Unchanged channels lose no frame across the map changes. The loaded window of
 `fullload` and `fullload_1024` is about 12 of their 20 ms (`doc/known_issues.rst`).
 
-`make lint test elab` on a clean clone (`.ci/run`): 20.2 minutes on this
-8-core machine while a synthesis ran beside it; 174 tests pass, no known failures
+`make lint test elab` on a clean clone (`.ci/run`): 17.0 minutes on this
+8-core machine (the requirement aims at ten); 174 tests pass, no known failures
 (`dv/tests/known_failures.txt`). `make test` runs every test from random
 initial state (Verilator `+verilator+rand+reset+2`, a fixed seed per case and
 configuration): model and BFM self-tests; unit tests of the receive and
