@@ -83,6 +83,9 @@ Item                                   State
                                        paths core to highway at 11.50 ns slack and 91 highway
                                        to core at 9.33 ns; line-card 272 at 11.50 ns and 380
                                        at 7.49 ns
+CI time                                ``.ci/run`` (``make lint test elab``) takes 17.0 minutes
+                                       on a clean clone of this machine, against the ten
+                                       minutes the requirement aims at
 Coverage, formal, mutants              not started (the next milestone)
 Layout (``make pnr``)                  not started
 Full-load window                       ``fullload`` and ``fullload_1024`` start transmit at frame 4
